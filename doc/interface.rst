@@ -1,0 +1,1052 @@
+Theremin-DPI interface specification
+====================================
+
+Theremin-DPI inspects one Ethernet receive stream at one beat per clock. Every frame
+that enters on the ingress stream leaves on the egress stream unchanged and in order,
+with a 64-bit verdict on its last beat. A second stream lists every rule that fired.
+Tables are loaded through an AXI4-Lite register slave into a shadow bank and take
+effect at a generation swap. Flow contexts live in external memory behind an AXI4
+master. This page defines everything you can observe at the ports of ``thr_top``, and
+it is the reference from which the transaction-level model and the tests are written.
+
+The block has one clock (``i_clk``, 425 MHz in the reference flow) and one
+synchronous active-low reset (``i_rst_n``).
+
+Builds
+------
+
+Both builds come from the same source. The small build is selected with the macro
+``THR_SMALL``, which changes only the constants in ``thr_pkg``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Constant
+     - Large
+     - Small
+   * - Beat width (bytes, ``BEAT_BYTES``)
+     - 32
+     - 16
+   * - Short-string entries (``SHORT_ENTRIES``)
+     - 64
+     - 16
+   * - Strings per Bloom class (``CLASS_STRINGS``)
+     - 1,024
+     - 256
+   * - Bloom hash width (``BLOOM_HASH_W``), bits per hash table
+     - 13, 8,192
+     - 11, 2,048
+   * - Strings in all (``STRINGS``), string ID width
+     - 3,136, 12
+     - 784, 10
+   * - Header classes, address entries, port ranges
+     - 256, 64, 64
+     - 64, 16, 16
+   * - Rules (``RULES``), rule-list words
+     - 4,096, 8,192
+     - 1,024, 2,048
+   * - Signature buckets per class (``BUCKETS``)
+     - 512
+     - 128
+   * - Flow contexts, index width (``FLOW_INDEX_W``)
+     - 65,536, 16
+     - 16,384, 14
+   * - Cache entries, read slots (``READ_SLOTS``, also the ID range)
+     - 512, 64
+     - 128, 32
+   * - Verifier lanes
+     - 4
+     - 2
+
+Both builds admit 64 packets between the first ingress beat and the verdict, hold
+1,024 beats in the packet buffer and 256 beats in the payload queue.
+
+Ports
+-----
+
+Every AXI channel follows the AXI4 and AXI4-Stream handshake rules: a transfer takes
+place in a cycle in which valid and ready are both high, and a source never drops
+valid or changes its payload before the transfer.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Width
+     - Direction
+     - Meaning
+   * - ``i_clk``
+     - 1
+     - in
+     - Clock
+   * - ``i_rst_n``
+     - 1
+     - in
+     - Synchronous reset, active low
+   * - ``i_s_axis_tvalid``, ``o_s_axis_tready``
+     - 1, 1
+     - in, out
+     - Ingress handshake
+   * - ``i_s_axis_tdata``
+     - 8 x ``BEAT_BYTES``
+     - in
+     - Ingress bytes, byte *i* of the beat in bits 8i+7:8i
+   * - ``i_s_axis_tkeep``
+     - ``BEAT_BYTES``
+     - in
+     - Ingress byte enables
+   * - ``i_s_axis_tlast``
+     - 1
+     - in
+     - Last beat of a frame
+   * - ``i_s_axis_tuser``
+     - 1
+     - in
+     - MAC error flag of this beat
+   * - ``o_m_axis_tvalid``, ``i_m_axis_tready``
+     - 1, 1
+     - out, in
+     - Egress handshake
+   * - ``o_m_axis_tdata``, ``o_m_axis_tkeep``, ``o_m_axis_tlast``
+     - as ingress
+     - out
+     - Egress beat
+   * - ``o_m_axis_tuser``
+     - 65
+     - out
+     - Bit 0 is the MAC error flag of this beat, bits 64:1 hold the verdict on the last
+       beat and are zero on every other beat
+   * - ``o_match_axis_tvalid``, ``i_match_axis_tready``
+     - 1, 1
+     - out, in
+     - Match stream handshake
+   * - ``o_match_axis_tdata``
+     - 32
+     - out
+     - Match record
+   * - ``o_match_axis_tlast``
+     - 1
+     - out
+     - Always high, every record is a packet of its own
+   * - ``o_m_axi_aw*``, ``o_m_axi_w*``, ``i_m_axi_b*``
+     - see below
+     - 
+     - Context write channels (``awid``, ``awaddr``, ``awlen``, ``awsize``, ``awburst``,
+       ``wdata``, ``wstrb``, ``wlast``, ``bid``, ``bresp``)
+   * - ``o_m_axi_ar*``, ``i_m_axi_r*``
+     - see below
+     - 
+     - Context read channels (``arid``, ``araddr``, ``arlen``, ``arsize``, ``arburst``,
+       ``rid``, ``rdata``, ``rresp``, ``rlast``)
+   * - ``i_s_axil_*``, ``o_s_axil_*``
+     - see below
+     - 
+     - Register slave (``awaddr``, ``wdata``, ``wstrb``, ``bresp``, ``araddr``, ``rdata``,
+       ``rresp``)
+
+The context master has 64-bit addresses, 256-bit data and an ID width of
+log2(``READ_SLOTS``) bits. The register slave has 16-bit byte addresses and 32-bit
+data.
+
+Ingress frames
+--------------
+
+A frame is a sequence of beats ending with ``tlast``. Every beat but the last carries
+``BEAT_BYTES`` bytes with every ``tkeep`` bit set. The last beat carries 1 to
+``BEAT_BYTES`` bytes, with its ``tkeep`` bits set from lane 0 upward. The frame length is
+the number of bytes so delivered. It starts with the destination MAC address and holds
+no FCS. Frames of 1 to 9,216 bytes are supported. A frame counts as having a MAC error
+when ``tuser`` is set on any of its beats.
+
+Egress frames
+-------------
+
+Each frame leaves in the order in which it arrived, with the same number of beats, the
+same ``tkeep`` on every beat and the same bytes in every lane whose ``tkeep`` bit is set.
+Lanes whose ``tkeep`` bit is clear are zero. ``tuser[0]`` of each egress beat repeats
+``tuser`` of the matching ingress beat. ``tuser[64:1]`` of the last beat holds the
+verdict. Every frame leaves with exactly one verdict.
+
+Verdict
+^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 12:0
+     - ``RULE_COUNT``
+     - Number of rules that fired for this packet
+   * - 24:13
+     - ``RULE_ID0``
+     - Lowest rule ID that fired, zero if none
+   * - 36:25
+     - ``RULE_ID1``
+     - Second lowest rule ID, zero if fewer than two fired
+   * - 48:37
+     - ``RULE_ID2``
+     - Third lowest rule ID, zero if fewer than three fired
+   * - 49
+     - ``OVERFLOW``
+     - More than three rules fired
+   * - 50
+     - ``NOT_INSPECTED``
+     - The payload was not searched
+   * - 51
+     - ``UNSUPPORTED``
+     - EtherType, IP version or L4 protocol not handled
+   * - 52
+     - ``FRAGMENT``
+     - IPv4 fragment, first or not
+   * - 53
+     - ``LENGTH_ERROR``
+     - Header lengths inconsistent
+   * - 54
+     - ``TRUNCATED``
+     - The frame ends before the headers or before the IP length
+   * - 55
+     - ``MAC_ERROR``
+     - ``tuser`` was set on a beat of the frame
+   * - 56
+     - ``NEW_FLOW``
+     - The flow context was created by this packet
+   * - 57
+     - ``GAP``
+     - The sequence number was ahead of the expected one
+   * - 58
+     - ``RETRANSMISSION``
+     - The segment repeats bytes already seen
+   * - 59
+     - ``CONTEXT_ERROR``
+     - The context read returned an error
+   * - 60
+     - ``GEN``
+     - Bit 0 of the generation number the packet was stamped with
+   * - 63:61
+     - reserved
+     - Zero
+
+Match records
+^^^^^^^^^^^^^
+
+Each fired rule produces one record on the match stream.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 15:0
+     - Packet number
+   * - 27:16
+     - Rule ID
+   * - 31:28
+     - Zero
+
+The packet number counts frames at ingress from zero after reset and wraps at 65,536.
+All records of a packet leave before any record of a later packet. Their order within a
+packet is free. The match stream and the egress stream are independent, and a record
+can leave before or after its packet. Backpressure on the match stream holds only the
+rule correlator, and through it, once its queues fill, ingress. No record is dropped.
+
+Parsing
+-------
+
+The parser reads the headers of every frame and decides whether its payload is
+searched. Offsets below are byte offsets from the start of the frame.
+
+#. Ethernet II. The EtherType is at offset 12. While it is 0x8100 or 0x88A8 and fewer
+   than two tags have been skipped, the parser skips four bytes and reads the next
+   EtherType. A third tag is unsupported.
+#. EtherType 0x0800 is IPv4 and 0x86DD is IPv6. Any other EtherType is unsupported.
+#. IPv4. A version other than 4 is unsupported. IHL below 5, or a total length below
+   IHL x 4, is a length error. The IP end is the IP offset plus the total length. A
+   fragment offset other than zero makes a non-first fragment, which is flagged
+   ``FRAGMENT`` and not searched, and the parser reads nothing beyond its IP header. MF
+   set with offset zero makes a first fragment, which is flagged ``FRAGMENT`` and parsed
+   on. A protocol other than 6 (TCP) or 17 (UDP) is unsupported. Options are skipped.
+#. IPv6. A version other than 6 is unsupported. A next header other than 6 or 17 is
+   unsupported, which covers every extension header. The IP end is the IP offset plus
+   40 plus the payload length.
+#. TCP. An IP payload below 20 bytes, a data offset below 5, or a data offset x 4 above
+   the IP payload is a length error. UDP. An IP payload below 8 bytes is a length
+   error. The UDP length field is not checked.
+#. The payload runs from the end of the L4 header to the IP end or the end of the frame,
+   whichever comes first. Ethernet padding beyond the IP end is never searched.
+
+A frame is ``TRUNCATED`` when it ends before the last header byte the parser needs, or
+when it ends before the IP end. A frame that ends inside its headers is not searched.
+One that ends after its L4 header but before the IP end is searched over the bytes
+present.
+
+A packet is ``NOT_INSPECTED`` when any of these holds: ``CTRL.INSPECT_EN`` was clear
+or no generation was valid when its first beat was accepted, it is unsupported, it has
+a length error, it is a non-first fragment, or it ends inside its headers. Its payload
+is empty, no string can match and no rule fires, but it travels the whole path in order
+and leaves with its verdict. Flags are independent bits, and a packet can carry several
+(for example ``UNSUPPORTED`` with ``TRUNCATED`` and ``MAC_ERROR``).
+
+Header fields
+^^^^^^^^^^^^^
+
+The header classifier and the flow manager see these fields of each packet.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Valid when
+     - Value
+   * - IP valid
+     - 
+     - The IPv4 or IPv6 header is present in the frame with the right version (and, for
+       IPv4, IHL of 5 or more)
+   * - Family
+     - IP valid
+     - IPv4 or IPv6
+   * - Addresses
+     - IP valid
+     - 128-bit values. Address byte 0 (first on the wire) is bits 127:120. An IPv4
+       address a.b.c.d is held as ::ffff:a.b.c.d
+   * - Protocol
+     - IP valid
+     - IPv4 protocol or IPv6 next header
+   * - L4 valid
+     - 
+     - IP valid, protocol TCP or UDP, not a non-first fragment, no length error, and the
+       whole L4 header is in the frame
+   * - Ports
+     - L4 valid
+     - Source and destination port
+   * - TCP flags, sequence number
+     - L4 valid and TCP
+     - Byte 13 of the TCP header, bytes 4 to 7 of the TCP header
+   * - Payload length
+     - L4 valid
+     - IP end minus the end of the L4 header
+
+Header classes
+--------------
+
+Each packet receives a class vector of ``HDR_CLASSES`` bits, computed from the class,
+address and port-range tables of its generation. Class *c* is set when its entry is
+valid and every one of its conditions holds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Condition
+     - Holds when
+   * - Family
+     - ``FAMILY`` is 0 (any frame), 1 and the packet is IPv4, 2 and it is IPv6, or 3
+       and IP is valid
+   * - Protocol
+     - ``PROTO_ANY`` is set, or IP is valid and the protocol equals ``PROTO``
+   * - Source address
+     - ``SRC_ADDR_ANY`` is set, or address entry ``SRC_ADDR`` matches the source
+       address, inverted when ``SRC_ADDR_INV`` is set
+   * - Destination address
+     - The same with the ``DST_ADDR`` fields
+   * - Source port
+     - ``SRC_RANGE_ANY`` is set, or port range ``SRC_RANGE`` holds the source port,
+       inverted when ``SRC_RANGE_INV`` is set
+   * - Destination port
+     - The same with the ``DST_RANGE`` fields
+   * - TCP flags
+     - ``FLAGS_MASK`` is zero, or L4 is valid, the packet is TCP and its flags ANDed
+       with ``FLAGS_MASK`` equal ``FLAGS_VALUE``
+
+An address entry matches when it is valid, IP is valid, the packet family equals the
+entry family and the first P bits of the two 128-bit values agree, where P is the
+prefix length plus 96 for IPv4 entries and the prefix length for IPv6 entries. Prefix
+lengths above 32 (IPv4) or 128 (IPv6) count as 32 or 128. A port range holds a port
+when L4 is valid and ``LOW`` <= port <= ``HIGH``. When IP or L4 is not valid, an entry
+or range does not match, so an inverted one does.
+
+Strings and rules
+-----------------
+
+Strings
+^^^^^^^
+
+A string is 1 to 64 bytes, compared exactly. Its ID decides where it is loaded.
+
+.. list-table::
+   :header-rows: 1
+
+   * - String IDs (large build)
+     - Length
+     - Loaded into
+   * - 0 to 1,023
+     - 4 to 7
+     - Bloom class 0 (4-byte window)
+   * - 1,024 to 2,047
+     - 8 to 15
+     - Bloom class 1 (8-byte window)
+   * - 2,048 to 3,071
+     - 16 to 64
+     - Bloom class 2 (16-byte window)
+   * - 3,072 to 3,135
+     - 1 to 3
+     - Short comparator entry (ID - 3,072)
+
+In the small build the ranges are 0 to 255, 256 to 511, 512 to 767 and 768 to 783.
+Every string carries a lower bound ``LO`` and an upper bound ``HI`` on its end
+position. The bounds of a Bloom-class string are in the string table. Those of a short
+string are in its short entry.
+
+Search
+^^^^^^
+
+Positions count payload bytes of the packet from 0. A packet that carries a tail
+(see Flow tracking) has the tail's *t* bytes in front of its payload at positions -t to
+-1. Let *n* be the number of payload bytes present. An occurrence of string *s* ends at
+position *e* when the bytes at positions e - len(s) + 1 to *e* equal the string, with
+e - len(s) + 1 >= -t and 0 <= e <= n - 1.
+
+For each packet and each loaded string *s*, the event of *s* is its first occurrence
+with *e* >= ``LO``, and it exists only when that *e* <= ``HI``. A string has at most one
+event per packet. An occurrence that lies wholly in the tail belongs to an earlier
+packet and is not reported again.
+
+Rules
+^^^^^
+
+A rule has up to four slots and one header class. Its rule-table entry gives the valid
+bit, the slot mask, the class and a window [``LO``, ``HI``] of end positions for each
+slot. The rule list of string *s* (pointer and count in the string table) holds the
+(rule, slot) pairs that name *s*. Slot *k* of rule *r* is satisfied when some string
+whose list holds (*r*, *k*) has an event at a position *e* with ``LO`` <= e <= ``HI`` of
+the slot. Rule *r* fires when it is valid, every slot of its mask is satisfied and its
+class bit is set in the packet's class vector. A rule fires at most once per packet.
+
+The rule compiler gives every slot that names a string the string's lower bound as its
+``LO`` and gives the string the highest ``HI`` of those slots. Content used at two
+offsets is loaded as two strings. These are conventions of the compiler, not checks of
+the block, and the rule above defines the result for any table.
+
+The verdict holds the number of fired rules, the three lowest IDs and the overflow bit.
+The match stream holds one record for each fired rule.
+
+Flow tracking
+-------------
+
+Only TCP packets that are searched use a flow context, and only while ``CTRL.FLOW_EN``
+is set. A first fragment never uses one. Other packets keep their place in order and
+carry no tail.
+
+Flow hash
+^^^^^^^^^
+
+The context index is the low ``FLOW_INDEX_W`` bits of CRC-32 over 37 bytes: the source
+address (16 bytes, byte 0 first), the destination address (16 bytes), the source port
+and the destination port (two bytes each, high byte first) and the protocol. The CRC is
+the one of IEEE 802.3 (reflected polynomial 0xEDB88320, initial value 0xFFFFFFFF, final
+inversion), the same as zlib's ``crc32``. The tuple is directional, so the two
+directions of a connection have their own contexts. The context lives at
+``CTX_BASE`` + index x 128.
+
+Context layout
+^^^^^^^^^^^^^^
+
+A context is 128 bytes, read and written as one burst of four 32-byte beats. Byte *j*
+of beat *k* is at context byte 32k + j and in bits 8j+7:8j of the data bus. Integers
+are little-endian.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bytes
+     - Field
+   * - 0 to 15
+     - Source address, byte 0 first
+   * - 16 to 31
+     - Destination address
+   * - 32, 33
+     - Source port
+   * - 34, 35
+     - Destination port
+   * - 36
+     - Protocol
+   * - 37
+     - Bit 0 valid, bit 1 IPv6
+   * - 40 to 43
+     - Next expected sequence number
+   * - 44 to 47
+     - Generation number of the tail hit vector
+   * - 48 to 55
+     - Tail hit vector, bits 57:0
+   * - 56
+     - Valid tail length, 0 to 63
+   * - 64 to 126
+     - Tail bytes. Byte 64 + i holds stream position i - 63, so the last payload byte is
+       at byte 126
+   * - 38, 39, 57 to 63, 127
+     - Zero
+
+Software clears the context region before it sets ``CTRL.FLOW_EN``. A context with the
+valid bit clear is empty. The tail hit vector is for the block's own use.
+
+Sequence classification
+^^^^^^^^^^^^^^^^^^^^^^^
+
+The length of a segment is its payload length. SYN and FIN each take one more sequence
+number. Comparisons use serial-number arithmetic on 32 bits, so seq is ahead of next
+when (seq - next) mod 2^32 is between 1 and 2^31 - 1 and before it when the difference
+is 2^31 or more. The first row that applies decides.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Case
+     - Carry tail
+     - Advances the context
+     - Flag
+   * - 1
+     - Context read returned an error
+     - no
+     - yes, created from this packet
+     - ``CONTEXT_ERROR``
+   * - 2
+     - Context not valid, key differs, or SYN set
+     - no
+     - yes, created from this packet
+     - ``NEW_FLOW``
+   * - 3
+     - RST set
+     - no
+     - yes, invalidated
+     - none
+   * - 4
+     - seq equal to next
+     - yes
+     - yes, continued (nothing changes at length 0)
+     - none
+   * - 5
+     - seq ahead of next
+     - no
+     - yes, restarted at this packet
+     - ``GAP``
+   * - 6
+     - length 0 and seq before next
+     - no
+     - no
+     - none
+   * - 7
+     - length above 0 and seq + length at or before next
+     - no
+     - no
+     - ``RETRANSMISSION``
+   * - 8
+     - seq before next and seq + length beyond it
+     - no
+     - yes, restarted at this packet
+     - ``RETRANSMISSION``
+
+Row 6 covers keep-alives and repeated FINs without data, which must not disturb a tail
+that a string in flight depends on.
+
+A packet changes its context only at its end, and only when its row advances and the
+frame has neither ``MAC_ERROR`` nor ``TRUNCATED``. Every field changes at that point
+or none does. The new context is:
+
+- Created or restarted: key and valid from the packet, next = seq + length + SYN + FIN,
+  tail = the last min(63, length) payload bytes.
+- Continued: next = next + length + FIN, tail = the last min(63, t + length) bytes of
+  the old tail followed by the payload.
+- Invalidated: valid bit clear.
+
+A packet carries a tail only when its row says so, and then it is searched with the
+tail of its context in front of its payload. Its flags appear in its verdict whether or
+not it commits. Every packet is classified against the context as left by all earlier
+packets of the same index, including packets still inside the block.
+
+Two flows on one index share the context. The one that arrives takes it over with
+``NEW_FLOW``, and the other one's next packet does the same.
+
+Context memory
+^^^^^^^^^^^^^^
+
+Contexts are cached on chip. The cache is transparent: every packet sees the result of
+every earlier packet as though contexts were read and written in memory one packet
+after another. The block reads a context with ``arlen`` 3, ``arsize`` 5 and
+``arburst`` INCR, with an ``arid`` below ``READ_SLOTS``, and writes it back with the
+same burst shape, ``awid`` 0 and every ``wstrb`` bit set. Read data of different IDs can
+return in any order and interleave. A response other than OKAY on any beat of a read is
+a read error, and one in ``bresp`` is a write error. The rules for a read of an index
+whose write-back is not yet acknowledged are set in Flow context protocol, section
+"Same-index read after write".
+
+Tables
+------
+
+Every table has two banks. Software writes and reads only the shadow bank, through
+indirect table access. Packets use the bank of their generation. Each table entry is
+one to 18 data words (``TABLE_DATA0`` to ``TABLE_DATA17``, W0 to W17 below). Bits
+not named in a format must be written as zero and read back as zero. Index fields are
+stored with the width of the table they name, and higher bits are dropped.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``TABLE_SEL``
+     - Table
+     - Entries (large, small)
+   * - 0x01
+     - Address
+     - 64, 16
+   * - 0x02
+     - Port range
+     - 64, 16
+   * - 0x03
+     - Class
+     - 256, 64
+   * - 0x10
+     - H3 seeds
+     - 896, 896
+   * - 0x11
+     - Short strings
+     - 64, 16
+   * - 0x20 + 4c + h
+     - Bloom table of class *c*, hash *h*
+     - 256, 64 words
+   * - 0x30 + c
+     - Displacement of class *c*
+     - 512, 128
+   * - 0x34 + c
+     - Signature store of class *c*
+     - 2,048, 512
+   * - 0x38 + c
+     - Bucket links of class *c*
+     - 512, 128
+   * - 0x40
+     - String table
+     - 3,136, 784
+   * - 0x41
+     - Rule list
+     - 8,192, 2,048
+   * - 0x42
+     - Rule table
+     - 4,096, 1,024
+
+Classifier tables
+^^^^^^^^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - Table
+     - Word
+     - Bits and fields
+   * - Address
+     - W0 to W3
+     - Address value, bits 31:0 in W0 up to bits 127:96 in W3
+   * - Address
+     - W4
+     - [7:0] prefix length, [8] IPv6, [31] valid
+   * - Port range
+     - W0
+     - [15:0] ``LOW``, [31:16] ``HIGH``
+   * - Class
+     - W0
+     - [0] valid, [2:1] ``FAMILY``, [3] ``PROTO_ANY``, [15:8] ``PROTO``
+   * - Class
+     - W1
+     - [7:0] ``SRC_ADDR``, [8] ``SRC_ADDR_ANY``, [9] ``SRC_ADDR_INV``, [23:16]
+       ``DST_ADDR``, [24] ``DST_ADDR_ANY``, [25] ``DST_ADDR_INV``
+   * - Class
+     - W2
+     - [7:0] ``SRC_RANGE``, [8] ``SRC_RANGE_ANY``, [9] ``SRC_RANGE_INV``, [23:16]
+       ``DST_RANGE``, [24] ``DST_RANGE_ANY``, [25] ``DST_RANGE_INV``
+   * - Class
+     - W3
+     - [7:0] ``FLAGS_VALUE``, [15:8] ``FLAGS_MASK``
+
+Matcher tables
+^^^^^^^^^^^^^^
+
+Bloom class *c* has a window of W = 4, 8 or 16 bytes. Its four H3 hashes each take the
+8W bits of a window (bit b of window byte j is input bit 8j + b) and give
+``BLOOM_HASH_W`` bits. Hash *h* is the XOR of the seed rows *r* of class *c* for which
+input bit *r* is set. The seed rows of class 0 are H3 entries 0 to 31, those of class 1
+entries 32 to 95 and those of class 2 entries 96 to 223, and hash *h* adds 224 x h to
+the entry index. A seed entry holds W0[``BLOOM_HASH_W``-1:0].
+
+A string of a Bloom class is loaded by setting, in each of the four Bloom tables of its
+class, the bit its hash selects for the window of its first W bytes. Hash value v
+selects bit v mod 32 of word v / 32 of the table. A Bloom table entry is one 32-bit word
+(W0), and a write updates every copy the block keeps of it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Table
+     - Word
+     - Bits and fields
+   * - Short strings
+     - W0
+     - [7:0] byte 0, [15:8] byte 1, [23:16] byte 2, [25:24] length (0 for an unused
+       entry)
+   * - Short strings
+     - W1
+     - [13:0] ``LO``, [29:16] ``HI``
+   * - Bloom
+     - W0
+     - 32 table bits
+
+Verifier tables
+^^^^^^^^^^^^^^^
+
+A candidate of class *c* is verified in a chain of buckets. Its first bucket is
+(H0 xor ``DISP[H1 mod BUCKETS]``) mod ``BUCKETS``, where H0 and H1 are hashes 0 and 1
+of its window. Each bucket holds four signature entries, and a signature entry index is
+bucket x 4 + slot. A valid entry confirms the string when its bytes equal the packet
+bytes from the candidate's start, the whole string lies within the bytes present and
+its end position is 0 or more. The lane then follows the bucket's link when the link is
+valid and at least one valid entry of the bucket has the candidate's window as its first
+W bytes. A chain holds at most eight buckets. The verifier does not follow a link out
+of the eighth bucket of a chain and sets ``ERR_STATUS.TABLE_CHAIN``. The rule compiler
+places every string of a class with the same first W bytes in one chain, in consecutive
+buckets from its first bucket, so a prefix group can hold up to 32 strings.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Table
+     - Word
+     - Bits and fields
+   * - Displacement
+     - W0
+     - [``BUCKET_W``-1:0] displacement, where ``BUCKET_W`` is 9 (large) or 7 (small)
+   * - Signature store
+     - W0
+     - [0] valid, [7:1] length, [27:16] string ID
+   * - Signature store
+     - W1 to W16
+     - String bytes, byte 0 in W1[7:0]. Class 0 keeps bytes 0 to 6, class 1 bytes 0 to
+       14, class 2 all 64. Bytes beyond the length are zero
+   * - Bucket links
+     - W0
+     - [``BUCKET_W``-1:0] next bucket, [31] valid
+
+Correlator tables
+^^^^^^^^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - Table
+     - Word
+     - Bits and fields
+   * - String table
+     - W0
+     - [12:0] rule-list pointer, [28:16] rule-list word count
+   * - String table
+     - W1
+     - [13:0] ``LO``, [29:16] ``HI`` (used for Bloom-class strings only)
+   * - Rule list
+     - W0
+     - [15:0] column 0, [31:16] column 1
+   * - Rule list
+     - W1
+     - [15:0] column 2, [31:16] column 3
+   * - Rule table
+     - W0
+     - [0] valid, [4:1] slot mask, [15:8] class
+   * - Rule table
+     - W1 to W4
+     - Window of slot 0 to 3, [13:0] ``LO``, [29:16] ``HI``
+
+A rule-list column holds [0] valid, [2:1] slot and [13:3] the rule ID shifted right by
+two. The rule ID of column *i* is (field x 4) + i, so a word names at most one rule of
+each residue mod 4. The list of a string is the ``count`` words from ``pointer``. An
+upper bound or window end of 16,383 places no limit.
+
+Registers
+---------
+
+All registers are 32 bits wide at 32-bit aligned byte addresses. ``wstrb`` is ignored
+and every write is a full word. An access to an address not listed, a write to a
+read-only register and a read of a write-only one answer SLVERR and change nothing.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x54485231
+     - Block identifier
+   * - 0x004
+     - ``VERSION``
+     - RO
+     - 0x00010000
+     - [31:16] major, [15:0] minor
+   * - 0x008
+     - ``CONFIG``
+     - RO
+     - build
+     - [7:0] beat bytes, [11:8] verifier lanes, [16] small build
+   * - 0x010
+     - ``CTRL``
+     - RW
+     - 0
+     - [0] ``INSPECT_EN``, [1] ``FLOW_EN``
+   * - 0x018
+     - ``CTX_BASE_LO``
+     - RW
+     - 0
+     - Context region address bits 31:7, bits 6:0 read as zero
+   * - 0x01C
+     - ``CTX_BASE_HI``
+     - RW
+     - 0
+     - Context region address bits 63:32
+   * - 0x020
+     - ``GEN_CTRL``
+     - WO
+     - 
+     - [0] ``SWAP``
+   * - 0x024
+     - ``GEN_STATUS``
+     - RO
+     - 0
+     - [0] ``PENDING``, [1] ``VALID``
+   * - 0x028
+     - ``GEN_NUMBER``
+     - RO
+     - 0
+     - Current generation number
+   * - 0x030
+     - ``ERR_STATUS``
+     - RW1C
+     - 0
+     - [0] ``AXI_READ``, [1] ``AXI_WRITE``, [2] ``TABLE_CMD``, [3] ``SWAP``, [4]
+       ``TABLE_CHAIN``
+   * - 0x040
+     - ``TABLE_SEL``
+     - RW
+     - 0
+     - [7:0] table
+   * - 0x044
+     - ``TABLE_INDEX``
+     - RW
+     - 0
+     - [15:0] entry
+   * - 0x048
+     - ``TABLE_CMD``
+     - WO
+     - 
+     - 1 writes the entry, 2 reads it
+   * - 0x04C
+     - ``TABLE_STATUS``
+     - RO
+     - 0
+     - [0] ``ERROR``, set when the last command was refused
+   * - 0x080 to 0x0C4
+     - ``TABLE_DATA0`` to ``TABLE_DATA17``
+     - RW
+     - 0
+     - Entry words
+   * - 0x100 to 0x1B4
+     - Counters
+     - RO
+     - 0
+     - See Counters
+
+Indirect table access
+^^^^^^^^^^^^^^^^^^^^^
+
+To write an entry, you set ``TABLE_SEL``, ``TABLE_INDEX`` and the data words, then
+write 1 to ``TABLE_CMD``. To read one, you set the selector and index and write 2; the
+entry's words then replace ``TABLE_DATA0`` to ``TABLE_DATA17``, with zero in words the
+table does not use. The write response to ``TABLE_CMD`` returns only when the command
+has completed, so you can read the data or issue the next command at once.
+
+A command is refused when the table selector is unknown, the index is at or above the
+table's entry count, the command value is neither 1 nor 2, or ``GEN_STATUS.PENDING``
+is set. A refused command writes nothing, answers SLVERR, sets
+``TABLE_STATUS.ERROR`` and ``ERR_STATUS.TABLE_CMD``. A command that completes clears
+``TABLE_STATUS.ERROR``.
+
+Generations
+^^^^^^^^^^^
+
+After reset no generation is valid, ``GEN_NUMBER`` is 0 and every packet is
+``NOT_INSPECTED``. Bank 1 is the shadow bank. Writing 1 to ``GEN_CTRL.SWAP``
+increments ``GEN_NUMBER``, sets ``GEN_STATUS.VALID`` and ``GEN_STATUS.PENDING``, and
+makes the shadow bank active. Bank (``GEN_NUMBER`` mod 2) is active. Each packet is
+stamped with the generation in force when its first beat is accepted, and every unit
+uses the tables of the packet's bank, so packets of both generations can be inside the
+block at once. A packet whose first beat is accepted in or before the cycle in which the
+swap's write response is issued belongs to the old generation.
+
+``PENDING`` clears once every packet of the old generation has left egress. Until then
+a table command or a second swap is refused: the swap answers SLVERR, sets
+``ERR_STATUS.SWAP`` and changes nothing. The new shadow bank holds the tables of two
+generations ago, so software writes every entry it relies on before the next swap.
+
+The tail hit vector stored in a context carries the 32-bit number of the generation
+that produced it. It can come round again only after 2^32 swaps, so a stale vector is
+never trusted in practice. The first packet of a flow after a swap costs at most
+ceil(48 / ``BEAT_BYTES``) extra matcher cycles (two in the large build and three in the
+small one).
+
+Counters
+^^^^^^^^
+
+Counters are 64 bits wide at 0x100 + 8i (low word) and 0x104 + 8i (high word). Reading
+the low word copies the high word into a holding register, which a read of the high
+word returns, so a low read followed by a high read gives one consistent value. An event
+in the cycle of the low read may or may not be counted. Counters clear only at reset.
+
+.. list-table::
+   :header-rows: 1
+
+   * - i
+     - Counter
+     - i
+     - Counter
+   * - 0
+     - Packets left egress
+     - 12
+     - Gap flags
+   * - 1
+     - Bytes left egress
+     - 13
+     - Retransmission flags
+   * - 2
+     - Packets with at least one rule
+     - 14
+     - Context error flags
+   * - 3
+     - Rules fired
+     - 15
+     - Unsupported flags
+   * - 4, 5, 6
+     - Bloom candidates of class 0, 1, 2
+     - 16
+     - Fragment flags
+   * - 7
+     - Confirmed Bloom-class strings
+     - 17
+     - Length error flags
+   * - 8
+     - Short-string events
+     - 18
+     - Truncated flags
+   * - 9
+     - Cache hits
+     - 19
+     - MAC error flags
+   * - 10
+     - Cache misses
+     - 20
+     - AXI read errors
+   * - 11
+     - New-flow flags
+     - 21, 22
+     - AXI write errors, not-inspected flags
+
+Counters 0 to 3 and 11 to 22 count packets as they leave egress, so they follow from
+the verdicts. Counters 4 to 10 count internal events and are checked only for
+consistency.
+
+Errors
+------
+
+No error stops traffic. A read error marks the packet's context as in error (row 1),
+counts, and sets ``ERR_STATUS.AXI_READ``. A write error counts and sets
+``ERR_STATUS.AXI_WRITE``. A bucket chain longer than eight buckets sets
+``ERR_STATUS.TABLE_CHAIN``, and its strings beyond the eighth bucket are not found.
+Register errors answer SLVERR as described above. ``ERR_STATUS`` bits stay set until
+software writes 1 to them.
+
+Reset
+-----
+
+Reset clears every piece of control state, empties every queue and the context cache,
+returns every register to its reset value and leaves no generation valid. Table
+contents in RAM are kept but unused until software loads and swaps. While ``i_rst_n``
+is low, every ready output (``o_s_axis_tready``, ``o_m_axi_bready``,
+``o_m_axi_rready``, ``o_s_axil_awready``, ``o_s_axil_wready``, ``o_s_axil_arready``)
+and every valid output is low. In the first cycle after reset, ``o_s_axis_tready`` and
+the three register-slave ready outputs are high, and ``o_m_axi_bready`` and
+``o_m_axi_rready`` are high. The context memory and the register master share the
+reset, so no response arrives for a request made before it. Before setting
+``CTRL.FLOW_EN`` after a reset, software clears the context region, because a context
+written before the reset can hold a generation number that becomes valid again.
+
+Flow control and order
+----------------------
+
+Packets never pass each other. At most 64 packets are between their first ingress beat
+and the moment their verdict is queued for egress, and at most 512 packets and 1,024
+beats wait in the packet buffer. Ingress is held while either limit is reached, while
+the payload queue is full, and for one cycle when a one-beat frame follows the start of
+the previous frame, because the parser accepts a new frame every two beats. A full
+candidate queue holds the matcher and, through the payload queue, ingress. Egress
+``tready`` holds only egress and, once the packet buffer fills, ingress.
+
+Where requests meet
+^^^^^^^^^^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests
+     - Outcome
+   * - A register read and a register write waiting in the same cycle
+     - The slave performs one access at a time, the write first
+   * - A register access while a ``TABLE_CMD`` write is in progress
+     - It waits until the command's write response has been issued
+   * - A table command or a swap while ``PENDING`` is set
+     - Refused as described under Generations
+   * - A counter read in a cycle in which the counter counts
+     - The event may or may not be in the value read
+   * - Back-to-back segments of one flow, including while its context read is
+       outstanding
+     - Each is classified against the context as the previous one left it
+   * - A miss on an index whose write-back is outstanding
+     - The read returns the written-back context (Flow context protocol)
+   * - Match records of one packet
+     - Order free, all before the records of the next packet
+   * - A write of ``CTRL`` while traffic flows
+     - ``INSPECT_EN`` applies to packets whose first beat is accepted after the write
+       response. ``FLOW_EN`` applies to packets parsed after the write response, and
+       for a packet in progress either value can apply
+   * - A write of ``CTX_BASE`` while ``FLOW_EN`` is set or contexts are cached
+     - Not supported. You change it only after reset and before setting ``FLOW_EN``
+
+Performance
+-----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Condition
+   * - One beat every cycle
+     - Frames of 64 to 9,000 bytes of random payload, full tables, 512 (large) or 128
+       (small) active flows
+   * - One beat every cycle
+     - Frames of 256 bytes and more, every context missing, 100-cycle memory latency
+   * - Bloom candidates per offset per class at most 1.5 x (1/8)^4
+     - Random payload, full tables
+   * - Throughput above 4% of line rate, no missed or false rule
+     - Every offset hits in every class
+   * - 64-byte frame leaves within 48 cycles of its first ingress beat
+     - Cache hit, no candidate
+
+Full tables are every table at its entry count: random string bytes, string lengths
+uniform within each class (1 to 3, 4 to 7, 8 to 15, 16 to 64), every rule with one to
+four strings chosen at random, a random class for each rule, and every header class,
+address entry and port range in use.
