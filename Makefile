@@ -1,0 +1,78 @@
+# Theremin-DPI build and checks
+
+SHELL := /bin/bash
+.SHELLFLAGS := -eo pipefail -c
+
+RTL_DIR ?= rtl
+BUILD ?= build
+SEED ?= 1
+VERILATOR ?= verilator
+BUILDS := large small
+
+# Lint the top when it is listed, otherwise every module in the list
+LIST_FILES := $(filter %.sv,$(shell cat rtl/thr_large.f))
+TOP := $(if $(filter %/thr_top.sv,$(LIST_FILES)),thr_top)
+LINT_TOPS := $(or $(TOP),$(filter-out %_pkg,$(basename $(notdir $(LIST_FILES)))))
+
+PRIM_RTL := $(addprefix $(RTL_DIR)/,thr_pkg.sv prim/thr_ram_1p.sv prim/thr_ram_1r1w.sv \
+	prim/thr_fifo.sv prim/thr_skid.sv)
+PRIM_TB := dv/prim/thr_prim_channel.sv dv/prim/thr_prim_tb.sv
+MACROS := $(wildcard syn/macros/*.sv)
+SIM_FLAGS := --binary --timing --assert --x-assign unique --x-initial unique \
+	--build-jobs 2 -Wno-fatal -Wno-lint -Wno-style
+
+.PHONY: lint elab test test-prim test-prim-build format mutants clean
+
+lint:
+	@for build in $(BUILDS); do \
+	  for top in $(LINT_TOPS); do \
+	    echo "lint: verilator $$build $$top"; \
+	    $(VERILATOR) --lint-only -Wall rtl/lint.vlt -f rtl/thr_$$build.f --top-module $$top; \
+	  done; \
+	  echo "lint: slang $$build"; \
+	  slang -q -Werror -f rtl/thr_$$build.f $(if $(TOP),--top $(TOP)); \
+	done
+	@echo "lint: done"
+
+elab:
+	@mkdir -p $(BUILD)/elab
+	@for build in $(BUILDS); do \
+	  echo "elab: yosys $$build"; \
+	  log=$(BUILD)/elab/$$build.log; \
+	  THR_FILELIST=rtl/thr_$$build.f THR_TOPS="$(LINT_TOPS)" TMPDIR=/tmp \
+	    yosys -q -l $$log -c syn/elab.tcl > /dev/null || { echo "elab: yosys failed, see $$log"; exit 1; }; \
+	  for section in 'Executing CHECK pass' 'Found and reported 0 problems' 'Printing statistics'; do \
+	    grep -q "$$section" $$log || { echo "elab: '$$section' missing in $$log"; exit 1; }; \
+	  done; \
+	  if grep -i 'latch inferred' $$log; then echo "elab: latch in $$build build"; exit 1; fi; \
+	done
+	@echo "elab: done"
+
+test: test-prim
+
+test-prim-build:
+	@echo "test-prim: building from $(RTL_DIR)"
+	@mkdir -p $(BUILD)/prim
+	$(VERILATOR) $(SIM_FLAGS) --Mdir $(BUILD)/prim/behav --top-module thr_prim_tb \
+	  $(PRIM_RTL) $(PRIM_TB) > $(BUILD)/prim/behav.build.log
+	$(VERILATOR) $(SIM_FLAGS) --Mdir $(BUILD)/prim/asap7 --top-module thr_prim_tb +define+THR_ASAP7 \
+	  $(MACROS) $(PRIM_RTL) $(PRIM_TB) > $(BUILD)/prim/asap7.build.log
+
+test-prim: test-prim-build
+	@for variant in behav asap7; do \
+	  echo "test-prim: $$variant models, seed $(SEED)"; \
+	  $(BUILD)/prim/$$variant/Vthr_prim_tb +verilator+seed+$(SEED) +verilator+rand+reset+2 \
+	    | tee $(BUILD)/prim/$$variant.log; \
+	done
+	@awk '/^[0-9]+ passed, [0-9]+ failed$$/ { passed += $$1; failed += $$3; runs++ } \
+	  END { printf "test-prim: %d passed, %d failed\n", passed, failed; exit (failed > 0 || runs != 2) }' \
+	  $(BUILD)/prim/behav.log $(BUILD)/prim/asap7.log
+
+format:
+	verible-verilog-format --inplace $$(find rtl dv syn/macros -name '*.sv' -o -name '*.svh')
+
+mutants:
+	dv/mutants/run.sh
+
+clean:
+	rm -rf $(BUILD)

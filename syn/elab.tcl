@@ -1,0 +1,21 @@
+# Elaboration checks
+
+set tops [split [string trim $::env(THR_TOPS)]]
+set top_args {}
+foreach top $tops {
+  lappend top_args --top $top
+}
+
+# Read the build
+yosys read_slang -D SYNTHESIS -f $::env(THR_FILELIST) {*}$top_args
+if {[llength $tops] == 1} {
+  yosys hierarchy -check -top [lindex $tops 0]
+}
+
+# Lower processes and reject latches
+yosys proc
+yosys select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr
+
+# Report loops, undriven and multiply driven nets
+yosys check -assert
+yosys stat
