@@ -523,7 +523,7 @@ is 2^31 or more. The first row that applies decides.
    * - 4
      - seq equal to next
      - yes
-     - yes, continued (nothing changes at length 0)
+     - yes, continued (nothing changes at length 0 without FIN)
      - none
    * - 5
      - seq ahead of next
@@ -710,7 +710,10 @@ valid and at least one valid entry of the bucket has the candidate's window as i
 W bytes. A chain holds at most eight buckets. The verifier does not follow a link out
 of the eighth bucket of a chain and sets ``ERR_STATUS.TABLE_CHAIN``. The rule compiler
 places every string of a class with the same first W bytes in one chain, in consecutive
-buckets from its first bucket, so a prefix group can hold up to 32 strings.
+buckets from its first bucket, so a prefix group can hold up to 32 strings. A bucket can
+hold strings of several groups, and a chain can pass through buckets that hold other
+groups' strings, as long as every bucket from the first one to the last one that holds a
+string of the group holds at least one string of the group.
 
 .. list-table::
    :header-rows: 1
@@ -1046,7 +1049,8 @@ Performance
    * - 64-byte frame leaves within 48 cycles of its first ingress beat
      - Cache hit, no candidate
 
-Full tables are every table at its entry count: random string bytes, string lengths
-uniform within each class (1 to 3, 4 to 7, 8 to 15, 16 to 64), every rule with one to
-four strings chosen at random, a random class for each rule, and every header class,
-address entry and port range in use.
+Full tables are every table at its entry count: distinct strings of random bytes,
+lengths uniform within each class (1 to 3, 4 to 7, 8 to 15, 16 to 64), no bounds on
+strings or slots, every rule with one to four distinct strings chosen at random and a
+random class, and every header class, address entry and port range valid with random
+fields.

@@ -1,0 +1,689 @@
+// Table builder self-test
+
+#include <algorithm>
+#include <cmath>
+#include <cstdio>
+#include <dirent.h>
+#include <map>
+#include <set>
+#include <string>
+#include <vector>
+
+#include "thr_table_builder.h"
+
+using namespace thr;
+
+namespace {
+
+int passed = 0;
+int failed = 0;
+
+bool quiet = false;
+
+void check(bool condition, const std::string& name) {
+  if (condition) {
+    passed++;
+  } else {
+    failed++;
+    if (!quiet) printf("FAIL %s\n", name.c_str());
+  }
+}
+
+// Table sizes and word counts from the table list
+struct TableShape {
+  uint32_t entries;
+  int words;
+};
+
+std::map<uint8_t, TableShape> table_shapes(const Build& build) {
+  uint32_t buckets = build.buckets;
+  std::map<uint8_t, TableShape> shapes = {
+      {0x01, {(uint32_t)build.addr_entries, 5}},
+      {0x02, {(uint32_t)build.port_ranges, 1}},
+      {0x03, {(uint32_t)build.header_classes, 4}},
+      {0x10, {896, 1}},
+      {0x11, {(uint32_t)build.short_entries, 2}},
+      {0x40, {(uint32_t)build.strings(), 2}},
+      {0x41, {(uint32_t)build.rule_list_words, 2}},
+      {0x42, {(uint32_t)build.rules, 5}},
+  };
+  for (int c = 0; c < 3; c++) {
+    for (int h = 0; h < 4; h++) shapes[0x20 + 4 * c + h] = {(uint32_t)(1 << build.bloom_hash_w) / 32, 1};
+    shapes[0x30 + c] = {buckets, 1};
+    shapes[0x34 + c] = {4 * buckets, 17};
+    shapes[0x38 + c] = {buckets, 1};
+  }
+  return shapes;
+}
+
+// Bits each table may set, per word
+uint32_t named_bits(const Build& build, uint8_t table, int word) {
+  uint32_t bucket_mask = (1u << build.bucket_w()) - 1;
+  if (table == 0x01) return word < 4 ? 0xffffffff : 0x800001ff;
+  if (table == 0x02) return 0xffffffff;
+  if (table == 0x03) return word == 0 ? 0xff0f : word == 3 ? 0xffff : 0x03ff03ff;
+  if (table == 0x10) return (1u << build.bloom_hash_w) - 1;
+  if (table == 0x11) return word == 0 ? 0x03ffffff : 0x3fff3fff;
+  if (table >= 0x20 && table < 0x2c) return 0xffffffff;
+  if (table >= 0x30 && table < 0x33) return bucket_mask;
+  if (table >= 0x34 && table < 0x37) {
+    int kept = table == 0x34 ? 7 : table == 0x35 ? 15 : 64;
+    if (word == 0) return 0x0fff00ff;
+    int first = 4 * (word - 1);
+    uint32_t mask = 0;
+    for (int b = 0; b < 4; b++)
+      if (first + b < kept) mask |= 0xffu << 8 * b;
+    return mask;
+  }
+  if (table >= 0x38 && table < 0x3b) return bucket_mask | 1u << 31;
+  if (table == 0x40) return word == 0 ? 0x1fff1fff : 0x3fff3fff;
+  if (table == 0x41) return 0x3fff3fff;
+  if (table == 0x42) return word == 0 ? 0xff1f : 0x3fff3fff;
+  return 0;
+}
+
+// One bank read back from an image
+class Bank {
+ public:
+  Bank(const Build& build, const TableImage& image) : build_(build), shapes_(table_shapes(build)) {
+    for (const TableEntry& entry : image) {
+      auto shape = shapes_.find(entry.table);
+      if (shape == shapes_.end() || entry.index >= shape->second.entries) {
+        errors.push_back("entry outside the table list");
+        continue;
+      }
+      for (int w = 0; w < kTableWords; w++) {
+        uint32_t allowed = w < shape->second.words ? named_bits(build, entry.table, w) : 0;
+        if (entry.words[w] & ~allowed) {
+          char text[96];
+          snprintf(text, sizeof text, "table 0x%02x entry %u word %d sets unnamed bits", entry.table,
+                   entry.index, w);
+          errors.push_back(text);
+        }
+      }
+      words_[{entry.table, entry.index}] = entry.words;
+    }
+    for (const auto& [table, shape] : shapes_)
+      for (uint32_t index = 0; index < shape.entries; index++)
+        if (!words_.count({table, index})) missing++;
+  }
+
+  uint32_t word(uint8_t table, uint32_t index, int w) const {
+    auto found = words_.find({table, index});
+    return found == words_.end() ? 0 : found->second[w];
+  }
+
+  std::vector<std::string> errors;
+  int missing = 0;
+
+ private:
+  const Build& build_;
+  std::map<uint8_t, TableShape> shapes_;
+  std::map<std::pair<uint8_t, uint32_t>, TableWords> words_;
+};
+
+int window_of(int cls) { return 4 << cls; }
+
+int class_of_length(size_t length) {
+  return length <= 3 ? 3 : length <= 7 ? 0 : length <= 15 ? 1 : 2;
+}
+
+// H3 hash h of class c over the first W bytes
+uint32_t hash_of(const Bank& bank, int cls, int hash, const std::vector<uint8_t>& bytes) {
+  static const int first_row[3] = {0, 32, 96};
+  uint32_t value = 0;
+  for (int byte = 0; byte < window_of(cls); byte++)
+    for (int bit = 0; bit < 8; bit++)
+      if (bytes[byte] >> bit & 1) value ^= bank.word(0x10, 224 * hash + first_row[cls] + 8 * byte + bit, 0);
+  return value;
+}
+
+struct Walk {
+  std::vector<uint32_t> confirmed_ids;
+  int buckets = 0;
+  bool chain_error = false;
+};
+
+// Lane rule over a payload that starts with the candidate
+Walk walk_chain(const Build& build, const Bank& bank, int cls, const std::vector<uint8_t>& payload) {
+  Walk walk;
+  uint32_t h0 = hash_of(bank, cls, 0, payload);
+  uint32_t h1 = hash_of(bank, cls, 1, payload);
+  uint32_t disp_mask = (1u << build.bucket_w()) - 1;
+  uint32_t bucket = (h0 ^ (bank.word(0x30 + cls, h1 % build.buckets, 0) & disp_mask)) % build.buckets;
+  int window = window_of(cls);
+  while (true) {
+    walk.buckets++;
+    bool window_seen = false;
+    for (int slot = 0; slot < 4; slot++) {
+      uint32_t index = bucket * 4 + slot;
+      uint32_t head = bank.word(0x34 + cls, index, 0);
+      if (!(head & 1)) continue;
+      uint32_t length = head >> 1 & 0x7f;
+      std::vector<uint8_t> stored;
+      for (uint32_t b = 0; b < length && b < 64; b++) stored.push_back(bank.word(0x34 + cls, index, 1 + b / 4) >> 8 * (b % 4));
+      if (length >= (uint32_t)window && std::equal(stored.begin(), stored.begin() + window, payload.begin()))
+        window_seen = true;
+      if (length <= payload.size() && std::equal(stored.begin(), stored.end(), payload.begin()))
+        walk.confirmed_ids.push_back(head >> 16 & 0xfff);
+    }
+    uint32_t link = bank.word(0x38 + cls, bucket, 0);
+    if (!(link >> 31) || !window_seen) break;
+    if (walk.buckets == 8) {
+      walk.chain_error = true;
+      break;
+    }
+    bucket = link & disp_mask;
+  }
+  return walk;
+}
+
+struct Report {
+  double fill[3][4] = {};
+  int list_words = 0;
+  int longest_walk = 0;
+};
+
+// Read the image back and compare it with the rule set
+Report verify(const Build& build, const RuleSet& set, const BuiltTables& built, const std::string& name) {
+  Report report;
+  Bank bank(build, built.image);
+  check(bank.errors.empty(), name + ": every entry inside its table with no unnamed bits" +
+                                 (bank.errors.empty() ? "" : " (" + bank.errors[0] + ")"));
+  check(bank.missing == 0, name + ": every entry of every table written (" + std::to_string(bank.missing) +
+                               " missing)");
+  check(built.string_ids.size() == set.strings.size(), name + ": one ID per string");
+  if (built.string_ids.size() != set.strings.size()) return report;
+
+  // IDs by class in order of appearance
+  uint32_t next_id[4] = {0, (uint32_t)build.class_strings, 2u * build.class_strings, (uint32_t)build.short_id_base()};
+  bool ids_ok = true;
+  for (size_t i = 0; i < set.strings.size(); i++)
+    ids_ok &= built.string_ids[i] == next_id[class_of_length(set.strings[i].bytes.size())]++;
+  check(ids_ok, name + ": string IDs by class in order of appearance");
+
+  // Bloom bits and chains
+  bool bloom_ok = true, chains_ok = true, store_ok = true;
+  std::string first_error;
+  for (size_t i = 0; i < set.strings.size(); i++) {
+    const std::vector<uint8_t>& bytes = set.strings[i].bytes;
+    int cls = class_of_length(bytes.size());
+    if (cls == 3) continue;
+    for (int hash = 0; hash < 4; hash++) {
+      uint32_t value = hash_of(bank, cls, hash, bytes);
+      bloom_ok &= bank.word(0x20 + 4 * cls + hash, value / 32, 0) >> (value % 32) & 1;
+    }
+    Walk walk = walk_chain(build, bank, cls, bytes);
+    report.longest_walk = std::max(report.longest_walk, walk.buckets);
+    int own = std::count(walk.confirmed_ids.begin(), walk.confirmed_ids.end(), built.string_ids[i]);
+    std::multiset<uint32_t> expected, seen(walk.confirmed_ids.begin(), walk.confirmed_ids.end());
+    for (size_t j = 0; j < set.strings.size(); j++) {
+      const std::vector<uint8_t>& other = set.strings[j].bytes;
+      if (class_of_length(other.size()) == cls && other.size() <= bytes.size() &&
+          std::equal(other.begin(), other.end(), bytes.begin()))
+        expected.insert(built.string_ids[j]);
+    }
+    if (own != 1 || walk.chain_error || seen != expected) {
+      chains_ok = false;
+      if (first_error.empty())
+        first_error = "string " + std::to_string(i) + " confirmed " + std::to_string(own) + " times in " +
+                      std::to_string(walk.buckets) + " buckets";
+    }
+  }
+  check(bloom_ok, name + ": every Bloom bit of every string set");
+  check(chains_ok, name + ": every string reached under the lane rule and confirmed by its own entry" +
+                       (first_error.empty() ? "" : " (" + first_error + ")"));
+
+  // Store holds exactly the loaded strings
+  std::map<uint32_t, int> store_count;
+  for (int cls = 0; cls < 3; cls++)
+    for (int index = 0; index < 4 * build.buckets; index++)
+      if (bank.word(0x34 + cls, index, 0) & 1) store_count[bank.word(0x34 + cls, index, 0) >> 16 & 0xfff]++;
+  size_t bloom_strings = 0;
+  for (size_t i = 0; i < set.strings.size(); i++) {
+    if (class_of_length(set.strings[i].bytes.size()) == 3) continue;
+    bloom_strings++;
+    store_ok &= store_count[built.string_ids[i]] == 1;
+  }
+  check(store_ok && store_count.size() == bloom_strings, name + ": one signature entry per Bloom-class string");
+
+  // Short entries
+  bool short_ok = true;
+  std::set<uint32_t> short_used;
+  for (size_t i = 0; i < set.strings.size(); i++) {
+    const StringSpec& spec = set.strings[i];
+    if (class_of_length(spec.bytes.size()) != 3) continue;
+    uint32_t index = built.string_ids[i] - build.short_id_base();
+    short_used.insert(index);
+    uint32_t w0 = bank.word(0x11, index, 0), w1 = bank.word(0x11, index, 1);
+    short_ok &= (w0 >> 24 & 3) == spec.bytes.size();
+    for (size_t b = 0; b < spec.bytes.size(); b++) short_ok &= (w0 >> 8 * b & 0xff) == spec.bytes[b];
+    short_ok &= (w1 & 0x3fff) == spec.lo && (w1 >> 16 & 0x3fff) == spec.hi;
+  }
+  for (int index = 0; index < build.short_entries; index++)
+    if (!short_used.count(index)) short_ok &= (bank.word(0x11, index, 0) >> 24 & 3) == 0;
+  check(short_ok, name + ": short entries hold bytes, length and bounds");
+
+  // String table bounds and rule lists
+  std::map<uint32_t, std::multiset<std::pair<uint32_t, uint32_t>>> expected_pairs;
+  for (const RuleSpec& rule : set.rules)
+    for (size_t slot = 0; slot < rule.slots.size(); slot++)
+      expected_pairs[rule.slots[slot].string_index].insert({rule.rule_id, (uint32_t)slot});
+  bool bounds_ok = true, lists_ok = true, dense_ok = true;
+  std::vector<int> owner(build.rule_list_words, -1);
+  for (size_t i = 0; i < set.strings.size(); i++) {
+    uint32_t id = built.string_ids[i];
+    uint32_t w0 = bank.word(0x40, id, 0), w1 = bank.word(0x40, id, 1);
+    bounds_ok &= (w1 & 0x3fff) == set.strings[i].lo && (w1 >> 16 & 0x3fff) == set.strings[i].hi;
+    uint32_t pointer = w0 & 0x1fff, count = w0 >> 16 & 0x1fff;
+    std::multiset<std::pair<uint32_t, uint32_t>> decoded;
+    for (uint32_t word = pointer; word < pointer + count; word++) {
+      if (word >= (uint32_t)build.rule_list_words || owner[word] >= 0) {
+        dense_ok = false;
+        continue;
+      }
+      owner[word] = i;
+      for (int column = 0; column < 4; column++) {
+        uint32_t field = bank.word(0x41, word, column / 2) >> 16 * (column % 2) & 0xffff;
+        if (field & 1) decoded.insert({(field >> 3) * 4 + column, field >> 1 & 3});
+      }
+    }
+    lists_ok &= decoded == expected_pairs[i];
+    report.list_words += count;
+  }
+  check(bounds_ok, name + ": string table bounds");
+  check(lists_ok, name + ": rule lists decode back to the rule set");
+  check(dense_ok, name + ": rule lists inside the table and disjoint");
+
+  // Rule table
+  bool rules_ok = true;
+  std::set<uint32_t> rule_ids;
+  for (const RuleSpec& rule : set.rules) {
+    rule_ids.insert(rule.rule_id);
+    uint32_t w0 = bank.word(0x42, rule.rule_id, 0);
+    rules_ok &= (w0 & 1) && (w0 >> 1 & 0xf) == (1u << rule.slots.size()) - 1 && (w0 >> 8 & 0xff) == rule.header_class;
+    for (size_t slot = 0; slot < rule.slots.size(); slot++) {
+      uint32_t window = bank.word(0x42, rule.rule_id, 1 + slot);
+      rules_ok &= (window & 0x3fff) == rule.slots[slot].lo && (window >> 16 & 0x3fff) == rule.slots[slot].hi;
+    }
+  }
+  for (int id = 0; id < build.rules; id++)
+    if (!rule_ids.count(id)) rules_ok &= !(bank.word(0x42, id, 0) & 1);
+  check(rules_ok, name + ": rule table entries");
+
+  // Classifier tables
+  bool classifier_ok = true;
+  for (size_t index = 0; index < set.addresses.size(); index++) {
+    const AddressSpec& spec = set.addresses[index];
+    uint32_t w4 = bank.word(0x01, index, 4);
+    classifier_ok &= (w4 >> 31) == spec.valid;
+    if (!spec.valid) continue;
+    classifier_ok &= (w4 & 0xff) == spec.prefix_len && (w4 >> 8 & 1) == spec.ipv6;
+    for (int bit = 0; bit < 128; bit++) {
+      int byte = bit / 8;
+      uint32_t stored = bank.word(0x01, index, (127 - bit) / 32) >> ((127 - bit) % 32) & 1;
+      classifier_ok &= stored == (spec.value[byte] >> (7 - bit % 8) & 1u);
+    }
+  }
+  for (size_t index = 0; index < set.ranges.size(); index++)
+    classifier_ok &= bank.word(0x02, index, 0) == (set.ranges[index].low | (uint32_t)set.ranges[index].high << 16);
+  for (size_t index = 0; index < set.classes.size(); index++) {
+    const ClassSpec& spec = set.classes[index];
+    uint32_t w[4];
+    for (int k = 0; k < 4; k++) w[k] = bank.word(0x03, index, k);
+    classifier_ok &= (w[0] & 1) == spec.valid;
+    if (!spec.valid) continue;
+    classifier_ok &= (w[0] >> 1 & 3) == spec.family && (w[0] >> 3 & 1) == spec.proto_any && (w[0] >> 8 & 0xff) == spec.proto;
+    classifier_ok &= (w[1] & 0xff) == spec.src_addr && (w[1] >> 8 & 1) == spec.src_addr_any &&
+                     (w[1] >> 9 & 1) == spec.src_addr_inv && (w[1] >> 16 & 0xff) == spec.dst_addr &&
+                     (w[1] >> 24 & 1) == spec.dst_addr_any && (w[1] >> 25 & 1) == spec.dst_addr_inv;
+    classifier_ok &= (w[2] & 0xff) == spec.src_range && (w[2] >> 8 & 1) == spec.src_range_any &&
+                     (w[2] >> 9 & 1) == spec.src_range_inv && (w[2] >> 16 & 0xff) == spec.dst_range &&
+                     (w[2] >> 24 & 1) == spec.dst_range_any && (w[2] >> 25 & 1) == spec.dst_range_inv;
+    classifier_ok &= (w[3] & 0xff) == spec.flags_value && (w[3] >> 8 & 0xff) == spec.flags_mask;
+  }
+  for (size_t index = set.classes.size(); index < (size_t)build.header_classes; index++)
+    classifier_ok &= !(bank.word(0x03, index, 0) & 1);
+  check(classifier_ok, name + ": address, port-range and class entries");
+
+  // Bloom fill
+  int bloom_words = (1 << build.bloom_hash_w) / 32;
+  for (int cls = 0; cls < 3; cls++)
+    for (int hash = 0; hash < 4; hash++) {
+      int ones = 0;
+      for (int word = 0; word < bloom_words; word++) ones += __builtin_popcount(bank.word(0x20 + 4 * cls + hash, word, 0));
+      report.fill[cls][hash] = (double)ones / (32 * bloom_words);
+    }
+  return report;
+}
+
+// Random strings of a given length
+std::vector<uint8_t> random_bytes(std::mt19937_64& rng, size_t length) {
+  std::vector<uint8_t> bytes(length);
+  for (uint8_t& byte : bytes) byte = rng();
+  return bytes;
+}
+
+std::vector<uint8_t> text_bytes(const std::string& text) { return std::vector<uint8_t>(text.begin(), text.end()); }
+
+// Random set with shared prefixes, classes and classifier entries
+RuleSet random_set(const Build& build, std::mt19937_64& rng) {
+  RuleSet set;
+  auto pick = [&](uint32_t high) { return (uint32_t)(rng() % (high + 1)); };
+  int strings = 50 + pick(200);
+  std::vector<std::vector<uint8_t>> stems;
+  for (int i = 0; i < strings; i++) {
+    size_t length = 1 + pick(63);
+    std::vector<uint8_t> bytes = random_bytes(rng, length);
+    if (!stems.empty() && pick(3) == 0) {
+      const std::vector<uint8_t>& stem = stems[pick(stems.size() - 1)];
+      std::copy(stem.begin(), stem.begin() + std::min(stem.size(), bytes.size()), bytes.begin());
+    }
+    stems.push_back(bytes);
+    if (bytes.size() <= 3 && std::count_if(set.strings.begin(), set.strings.end(),
+                                           [](const StringSpec& s) { return s.bytes.size() <= 3; }) >= build.short_entries)
+      continue;
+    uint32_t lo = pick(3) ? 0 : pick(2000);
+    uint32_t hi = pick(3) ? 16383 : lo + pick(3000);
+    set.strings.push_back({bytes, lo, hi});
+  }
+  int rules = 1 + pick(300);
+  for (int r = 0; r < rules; r++) {
+    RuleSpec rule{(uint32_t)(r * 3 + pick(2)), pick(build.header_classes - 1), {}};
+    for (uint32_t slot = 0, count = 1 + pick(3); slot < count; slot++) {
+      uint32_t index = pick(set.strings.size() - 1);
+      rule.slots.push_back({index, set.strings[index].lo, pick(1) ? set.strings[index].hi : pick(16383)});
+    }
+    set.rules.push_back(rule);
+  }
+  for (int index = 0, count = pick(build.addr_entries); index < count; index++) {
+    AddressSpec address;
+    address.ipv6 = pick(1);
+    address.valid = pick(4);
+    address.value = {};
+    for (auto& byte : address.value) byte = rng();
+    address.prefix_len = pick(255);
+    set.addresses.push_back(address);
+  }
+  for (int index = 0, count = pick(build.port_ranges); index < count; index++)
+    set.ranges.push_back({(uint16_t)rng(), (uint16_t)rng()});
+  for (int index = 0, count = pick(build.header_classes); index < count; index++) {
+    ClassSpec cls;
+    cls.valid = pick(4);
+    cls.family = pick(3);
+    cls.proto_any = pick(1);
+    cls.proto = rng();
+    cls.src_addr_any = pick(1), cls.src_addr_inv = pick(1), cls.src_addr = pick(build.addr_entries - 1);
+    cls.dst_addr_any = pick(1), cls.dst_addr_inv = pick(1), cls.dst_addr = pick(build.addr_entries - 1);
+    cls.src_range_any = pick(1), cls.src_range_inv = pick(1), cls.src_range = pick(build.port_ranges - 1);
+    cls.dst_range_any = pick(1), cls.dst_range_inv = pick(1), cls.dst_range = pick(build.port_ranges - 1);
+    cls.flags_mask = rng();
+    cls.flags_value = rng() & cls.flags_mask;
+    set.classes.push_back(cls);
+  }
+  return set;
+}
+
+// Prefix group of a given size in a class, plus unrelated strings
+RuleSet prefix_set(std::mt19937_64& rng, const std::vector<uint8_t>& window, int members, size_t max_len) {
+  RuleSet set;
+  std::set<std::vector<uint8_t>> seen;
+  while ((int)set.strings.size() < members) {
+    std::vector<uint8_t> bytes = window;
+    std::vector<uint8_t> tail = random_bytes(rng, rng() % (max_len - window.size() + 1));
+    bytes.insert(bytes.end(), tail.begin(), tail.end());
+    if (seen.insert(bytes).second) set.strings.push_back({bytes, 0, 16383});
+  }
+  for (int i = 0; i < 40; i++) set.strings.push_back({random_bytes(rng, window.size() + rng() % 4), 0, 16383});
+  for (uint32_t i = 0; i < set.strings.size(); i++) set.rules.push_back({i, 0, {{i, 0, 16383}}});
+  set.classes.push_back(ClassSpec());
+  return set;
+}
+
+void print_fill(const Build& build, const Report& report, const std::string& name) {
+  double strings = build.class_strings, bits = 1 << build.bloom_hash_w;
+  double expected = 1 - std::pow(1 - 1 / bits, strings);
+  double target = 1.5 * std::pow(1.0 / 8, 4);
+  for (int cls = 0; cls < 3; cls++) {
+    double candidates = 1;
+    bool close = true;
+    for (int hash = 0; hash < 4; hash++) {
+      candidates *= report.fill[cls][hash];
+      close &= std::fabs(report.fill[cls][hash] - expected) < 0.1 * expected;
+    }
+    printf("  %s class %d fill %.4f %.4f %.4f %.4f (expected %.4f), candidates per offset %.3g, target %.3g\n",
+           name.c_str(), cls, report.fill[cls][0], report.fill[cls][1], report.fill[cls][2], report.fill[cls][3],
+           expected, candidates, target);
+    check(close, name + ": class " + std::to_string(cls) + " Bloom fill within 10% of 1 - (1 - 1/m)^n");
+    check(candidates <= target, name + ": class " + std::to_string(cls) + " candidates per offset within target");
+  }
+}
+
+// Rule-list words a set needs under the column rule
+int list_words(const RuleSet& set) {
+  std::vector<std::array<int, 4>> columns(set.strings.size(), {0, 0, 0, 0});
+  for (const RuleSpec& rule : set.rules)
+    for (const SlotSpec& slot : rule.slots) columns[slot.string_index][rule.rule_id % 4]++;
+  int total = 0;
+  for (const auto& column : columns) total += *std::max_element(column.begin(), column.end());
+  return total;
+}
+
+void run_build(const Build& build, const std::string& cases_dir) {
+  const std::string tag = build.small ? "small" : "large";
+  printf("%s build\n", tag.c_str());
+
+  // Random sets
+  for (int seed = 1; seed <= 6; seed++) {
+    std::mt19937_64 rng(seed);
+    RuleSet set = random_set(build, rng);
+    BuiltTables built = build_tables(build, set, rng);
+    std::string name = tag + " random set " + std::to_string(seed);
+    check(built.ok, name + ": builds" + (built.ok ? "" : " (" + built.error + ")"));
+    if (built.ok) verify(build, set, built, name);
+  }
+  printf("  random sets done\n");
+
+  // Full tables
+  for (int seed = 1; seed <= 2; seed++) {
+    std::mt19937_64 rng(100 + seed);
+    RuleSet set = full_rule_set(build, rng);
+    std::string name = tag + " full tables " + std::to_string(seed);
+    bool full = (int)set.strings.size() == build.strings() && (int)set.rules.size() == build.rules &&
+                (int)set.classes.size() == build.header_classes && (int)set.addresses.size() == build.addr_entries &&
+                (int)set.ranges.size() == build.port_ranges;
+    check(full, name + ": every table at its entry count");
+    BuiltTables built = build_tables(build, set, rng);
+    check(built.ok, name + ": builds" + (built.ok ? "" : " (" + built.error + ")"));
+    if (!built.ok) continue;
+    Report report = verify(build, set, built, name);
+    printf("  %s: %d rule-list words of %d, longest walk %d buckets\n", name.c_str(), report.list_words,
+           build.rule_list_words, report.longest_walk);
+    print_fill(build, report, name);
+  }
+
+  // Corrupted images must be caught
+  {
+    std::mt19937_64 rng(300);
+    RuleSet set = random_set(build, rng);
+    BuiltTables built = build_tables(build, set, rng);
+    struct Corruption {
+      const char* name;
+      uint8_t table;
+    };
+    for (Corruption corruption : {Corruption{"Bloom word cleared", 0x20}, Corruption{"displacement changed", 0x31},
+                                  Corruption{"signature byte changed", 0x36}, Corruption{"rule-list word changed", 0x41},
+                                  Corruption{"rule window changed", 0x42}, Corruption{"seed changed", 0x10}}) {
+      BuiltTables broken = built;
+      for (TableEntry& entry : broken.image) {
+        if (entry.table != corruption.table) continue;
+        if (corruption.table == 0x20 && entry.words[0] == 0) continue;
+        if ((corruption.table == 0x36 || corruption.table == 0x42) && !(entry.words[0] & 1)) continue;
+        if (corruption.table == 0x41 && !(entry.words[0] & 1)) continue;
+        if (corruption.table == 0x20) entry.words[0] = 0;
+        if (corruption.table == 0x31) entry.words[0] ^= 1;
+        if (corruption.table == 0x36) entry.words[1] ^= 0x10;
+        if (corruption.table == 0x41) entry.words[0] ^= 1u << 4;
+        if (corruption.table == 0x42) entry.words[1] ^= 1;
+        if (corruption.table == 0x10) entry.words[0] ^= 1;
+        if (corruption.table != 0x31 && corruption.table != 0x10) break;
+      }
+      int failed_before = failed, passed_before = passed;
+      quiet = true;
+      verify(build, set, broken, "corrupted");
+      quiet = false;
+      int caught = failed - failed_before;
+      failed = failed_before;
+      passed = passed_before;
+      check(caught > 0, tag + " " + corruption.name + ": caught by the decoder");
+    }
+  }
+
+  // Prefix groups of 1 to 5, 9 and 32 in each class
+  for (int cls = 0; cls < 3; cls++) {
+    for (int members : {1, 2, 3, 4, 5, 9, 32}) {
+      std::mt19937_64 rng(1000 + 10 * cls + members);
+      RuleSet set = prefix_set(rng, random_bytes(rng, 4 << cls), members, cls == 0 ? 7 : cls == 1 ? 15 : 64);
+      BuiltTables built = build_tables(build, set, rng);
+      std::string name = tag + " class " + std::to_string(cls) + " prefix group of " + std::to_string(members);
+      check(built.ok, name + ": builds" + (built.ok ? "" : " (" + built.error + ")"));
+      if (built.ok) {
+        Report report = verify(build, set, built, name);
+        check(report.longest_walk == (members + 3) / 4, name + ": walk of " + std::to_string(report.longest_walk) +
+                                                            " buckets for a group needing " +
+                                                            std::to_string((members + 3) / 4));
+      }
+    }
+  }
+
+  // Five CGI paths in the 8-byte class
+  {
+    std::mt19937_64 rng(7);
+    RuleSet set;
+    for (const char* text : {"/cgi-bin/phf", "/cgi-bin/test", "/cgi-bin/count", "/cgi-bin/php", "/cgi-bin/view"})
+      set.strings.push_back({text_bytes(text), 0, 16383});
+    for (uint32_t i = 0; i < 5; i++) set.rules.push_back({i, 0, {{i, 0, 16383}}});
+    set.classes.push_back(ClassSpec());
+    BuiltTables built = build_tables(build, set, rng);
+    check(built.ok, tag + " CGI group: builds");
+    if (built.ok) {
+      Report report = verify(build, set, built, tag + " CGI group");
+      check(report.longest_walk == 2, tag + " CGI group: five strings walk two buckets");
+      bool class_one = true;
+      for (uint32_t id : built.string_ids)
+        class_one &= id >= (uint32_t)build.class_strings && id < 2u * build.class_strings;
+      check(class_one, tag + " CGI group: IDs in the 8-byte class");
+    }
+  }
+
+  // One content at two offsets
+  {
+    std::mt19937_64 rng(8);
+    RuleSet set;
+    std::vector<uint8_t> content = text_bytes("User-Agent: probe");
+    set.strings.push_back({content, 0, 40});
+    set.strings.push_back({content, 200, 16383});
+    set.rules.push_back({5, 0, {{0, 0, 40}}});
+    set.rules.push_back({6, 0, {{1, 200, 300}, {1, 400, 16383}}});
+    set.classes.push_back(ClassSpec());
+    BuiltTables built = build_tables(build, set, rng);
+    check(built.ok, tag + " two offsets: builds");
+    if (built.ok) {
+      verify(build, set, built, tag + " two offsets");
+      check(built.string_ids[0] != built.string_ids[1], tag + " two offsets: two string IDs");
+    }
+  }
+
+  // Refusals
+  {
+    std::mt19937_64 rng(9);
+    RuleSet set = prefix_set(rng, random_bytes(rng, 8), 33, 15);
+    BuiltTables built = build_tables(build, set, rng);
+    check(!built.ok && !built.error.empty(), tag + " prefix group of 33: refused with a reason");
+
+    RuleSet crowded;
+    for (int i = 0; i <= build.class_strings; i++) crowded.strings.push_back({random_bytes(rng, 6), 0, 16383});
+    built = build_tables(build, crowded, rng);
+    check(!built.ok && !built.error.empty(), tag + " class overflow: refused (" + built.error + ")");
+
+    RuleSet shorts;
+    for (int i = 0; i <= build.short_entries; i++) shorts.strings.push_back({random_bytes(rng, 2), 0, 16383});
+    built = build_tables(build, shorts, rng);
+    check(!built.ok, tag + " short overflow: refused");
+
+    // Each string named only by rules of one residue, so every pair takes a word
+    RuleSet skewed;
+    for (int i = 0; i < 16; i++) skewed.strings.push_back({random_bytes(rng, 5 + i % 3), 0, 16383});
+    skewed.classes.push_back(ClassSpec());
+    for (int id = 0; id < build.rules; id++) {
+      uint32_t group = 4 * (id % 4);
+      skewed.rules.push_back({(uint32_t)id, 0, {{group, 0, 16383}, {group + 1, 0, 16383}, {group + 2, 0, 16383}, {group + 3, 0, 16383}}});
+    }
+    int words = list_words(skewed);
+    built = build_tables(build, skewed, rng);
+    printf("  %s: four strings per rule, one column per string, %d rule-list words of %d\n", tag.c_str(), words,
+           build.rule_list_words);
+    check(words > build.rule_list_words && !built.ok, tag + " rule list of " + std::to_string(words) + " words: refused");
+  }
+
+  // Worst spread of four-string rules over columns
+  {
+    int worst = 0;
+    for (int seed = 1; seed <= 8; seed++) {
+      std::mt19937_64 rng(200 + seed);
+      RuleSet set = full_rule_set(build, rng);
+      for (RuleSpec& rule : set.rules) {
+        std::set<uint32_t> chosen;
+        for (const SlotSpec& slot : rule.slots) chosen.insert(slot.string_index);
+        while (chosen.size() < 4) chosen.insert(rng() % set.strings.size());
+        rule.slots.clear();
+        for (uint32_t index : chosen) rule.slots.push_back({index, 0, 16383});
+      }
+      worst = std::max(worst, list_words(set));
+      if (seed == 1) {
+        BuiltTables built = build_tables(build, set, rng);
+        check(built.ok, tag + " four strings per rule: builds" + (built.ok ? "" : " (" + built.error + ")"));
+        if (built.ok) verify(build, set, built, tag + " four strings per rule");
+      }
+    }
+    int pairs = 4 * build.rules;
+    printf("  %s: four strings per rule, worst of 8 draws %d rule-list words of %d (%s), %d pairs\n", tag.c_str(),
+           worst, build.rule_list_words, worst <= build.rule_list_words ? "fits" : "does not fit", pairs);
+    check(worst <= build.rule_list_words, tag + " four strings per rule fit the rule list");
+  }
+
+  // Committed case rule sets
+  DIR* dir = opendir(cases_dir.c_str());
+  check(dir != nullptr, "cases folder " + cases_dir + " readable");
+  if (!dir) return;
+  std::vector<std::string> files;
+  while (dirent* item = readdir(dir)) {
+    std::string file = item->d_name;
+    if (file.size() > 6 && file.substr(file.size() - 6) == ".rules") files.push_back(file);
+  }
+  closedir(dir);
+  std::sort(files.begin(), files.end());
+  check(!files.empty(), "rule files found in " + cases_dir);
+  for (const std::string& file : files) {
+    RuleSet set;
+    std::string error;
+    bool loaded = load_rule_set(cases_dir + "/" + file, set, error);
+    check(loaded, tag + " " + file + ": loads" + (loaded ? "" : " (" + error + ")"));
+    if (!loaded) continue;
+    std::mt19937_64 rng(11);
+    BuiltTables built = build_tables(build, set, rng);
+    check(built.ok, tag + " " + file + ": builds" + (built.ok ? "" : " (" + built.error + ")"));
+    if (built.ok) verify(build, set, built, tag + " " + file);
+  }
+  printf("  %zu rule files done\n", files.size());
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  std::string build_name = argc > 1 ? argv[1] : "large";
+  std::string cases_dir = argc > 2 ? argv[2] : "dv/tests/cases";
+  run_build(build_name == "small" ? Build::small_build() : Build::large(), cases_dir);
+  printf("%d passed, %d failed\n", passed, failed);
+  return failed ? 1 : 0;
+}
