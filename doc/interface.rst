@@ -276,8 +276,15 @@ searched. Offsets below are byte offsets from the start of the frame.
 #. The payload runs from the end of the L4 header to the IP end or the end of the frame,
    whichever comes first. Ethernet padding beyond the IP end is never searched.
 
-A frame is ``TRUNCATED`` when it ends before the last header byte the parser needs, or
-when it ends before the IP end. A frame that ends inside its headers is not searched.
+The parser reads header bytes in this order and stops at the first decision that ends
+the parse: the EtherType at each tag level, bytes 0 to 3 of an IPv4 header and then,
+unless IHL or the total length is in error, the whole IHL x 4 bytes, or the 40 bytes of
+an IPv6 header, then for TCP byte 12 of its header and then the whole data offset x 4
+bytes, or for UDP 8 bytes. A frame ends inside its headers when it ends before a byte
+that the parser reads.
+
+A frame is ``TRUNCATED`` when it ends inside its headers, or when it ends before the IP
+end. A frame that ends inside its headers is not searched.
 One that ends after its L4 header but before the IP end is searched over the bytes
 present.
 
@@ -301,8 +308,9 @@ The header classifier and the flow manager see these fields of each packet.
      - Value
    * - IP valid
      - 
-     - The IPv4 or IPv6 header is present in the frame with the right version (and, for
-       IPv4, IHL of 5 or more)
+     - The whole IPv4 header (IHL x 4 bytes, options included) or IPv6 header is in the
+       frame with the right version, and for IPv4 IHL is 5 or more. A total-length
+       error leaves IP valid
    * - Family
      - IP valid
      - IPv4 or IPv6
@@ -340,8 +348,8 @@ valid and every one of its conditions holds.
    * - Condition
      - Holds when
    * - Family
-     - ``FAMILY`` is 0 (any frame), 1 and the packet is IPv4, 2 and it is IPv6, or 3
-       and IP is valid
+     - ``FAMILY`` is 0 (any frame), or IP is valid and ``FAMILY`` is 1 for an IPv4
+       packet, 2 for an IPv6 packet or 3 for either
    * - Protocol
      - ``PROTO_ANY`` is set, or IP is valid and the protocol equals ``PROTO``
    * - Source address
@@ -397,6 +405,12 @@ Every string carries a lower bound ``LO`` and an upper bound ``HI`` on its end
 position. The bounds of a Bloom-class string are in the string table. Those of a short
 string are in its short entry.
 
+A short string is loaded when its short entry has a length of 1 to 3. A Bloom-class
+string is loaded when a valid signature entry holds it with a length inside its class's
+range, the four Bloom bits of its first W bytes are set, and the entry lies in the
+chain of buckets that the lane rule of the Verifier tables section walks from its
+first bucket. Only loaded strings are searched for.
+
 Search
 ^^^^^^
 
@@ -419,8 +433,8 @@ bit, the slot mask, the class and a window [``LO``, ``HI``] of end positions for
 slot. The rule list of string *s* (pointer and count in the string table) holds the
 (rule, slot) pairs that name *s*. Slot *k* of rule *r* is satisfied when some string
 whose list holds (*r*, *k*) has an event at a position *e* with ``LO`` <= e <= ``HI`` of
-the slot. Rule *r* fires when it is valid, every slot of its mask is satisfied and its
-class bit is set in the packet's class vector. A rule fires at most once per packet.
+the slot. Rule *r* fires when it is valid, its slot mask is not empty, every slot of
+its mask is satisfied and its class bit is set in the packet's class vector. A rule fires at most once per packet.
 
 The rule compiler gives every slot that names a string the string's lower bound as its
 ``LO`` and gives the string the highest ``HI`` of those slots. Content used at two
@@ -511,7 +525,7 @@ is 2^31 or more. The first row that applies decides.
      - yes, created from this packet
      - ``CONTEXT_ERROR``
    * - 2
-     - Context not valid, key differs, or SYN set
+     - Context not valid, key (family, addresses, ports, protocol) differs, or SYN set
      - no
      - yes, created from this packet
      - ``NEW_FLOW``
@@ -557,7 +571,7 @@ or none does. The new context is:
   tail = the last min(63, length) payload bytes.
 - Continued: next = next + length + FIN, tail = the last min(63, t + length) bytes of
   the old tail followed by the payload.
-- Invalidated: valid bit clear.
+- Invalidated: valid bit clear, every other field unchanged.
 
 A packet carries a tail only when its row says so, and then it is searched with the
 tail of its context in front of its payload. Its flags appear in its verdict whether or
@@ -586,8 +600,11 @@ Tables
 Every table has two banks. Software writes and reads only the shadow bank, through
 indirect table access. Packets use the bank of their generation. Each table entry is
 one to 18 data words (``TABLE_DATA0`` to ``TABLE_DATA17``, W0 to W17 below). Bits
-not named in a format must be written as zero and read back as zero. Index fields are
-stored with the width of the table they name, and higher bits are dropped.
+not named in a format must be written as zero and read back as zero. Fields that name
+an entry of another table (the address and range indexes of a class, the class of a
+rule, the rule-list pointer, the rule field of a rule-list column and the string ID of a
+signature entry) are stored with the width of the table they name, and higher bits are
+dropped. The rule-list word count keeps all 13 bits.
 
 .. list-table::
    :header-rows: 1

@@ -124,6 +124,12 @@ class Model {
   // Context image as the memory would hold it after every commit so far
   std::array<uint8_t, 128> context_bytes(uint32_t index) const;
 
+  // Clear the context region, as software does before it sets FLOW_EN
+  void clear_contexts();
+
+  // Either table bank, for read-back checks
+  const TableBank& bank(int index) const;
+
  private:
   struct State;
   std::unique_ptr<State> state_;

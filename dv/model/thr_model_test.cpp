@@ -1,0 +1,933 @@
+// Model self-test
+#include <cstdio>
+#include <cstring>
+#include <random>
+#include <string>
+
+#include "thr_model.h"
+
+using namespace thr;
+
+namespace {
+
+int passed = 0;
+int failed = 0;
+const char* current = "";
+
+void check(bool condition, const char* what, int line) {
+  if (condition) {
+    ++passed;
+  } else {
+    ++failed;
+    std::printf("FAIL %s: %s (line %d)\n", current, what, line);
+  }
+}
+
+#define CHECK(condition) check((condition), #condition, __LINE__)
+
+void begin(const char* name) {
+  current = name;
+  std::printf("test: %s\n", name);
+}
+
+// Frame construction
+struct FrameSpec {
+  std::vector<uint16_t> tags;
+  uint16_t ether_type = 0;  // zero picks IPv4 or IPv6
+  bool ipv6 = false;
+  int version = 0;          // zero picks 4 or 6
+  int ihl = 5;
+  int total_adjust = 0;     // added to the IPv4 total length or IPv6 payload length
+  uint16_t fragment = 0;    // flags and offset word
+  uint8_t protocol = 6;
+  uint8_t src_last = 1;
+  uint16_t src_port = 1000;
+  uint16_t dst_port = 80;
+  uint32_t seq = 0;
+  uint8_t tcp_flags = 0x10;
+  int data_offset = 5;
+  std::string payload;
+  size_t pad_to = 0;
+  size_t cut_to = 0;  // nonzero keeps only this many bytes
+};
+
+void put16(std::vector<uint8_t>& bytes, uint32_t value) {
+  bytes.push_back(uint8_t(value >> 8));
+  bytes.push_back(uint8_t(value));
+}
+
+std::vector<uint8_t> make_frame(const FrameSpec& spec) {
+  std::vector<uint8_t> frame = {0x02, 0, 0, 0, 0, 2, 0x02, 0, 0, 0, 0, 1};
+  for (uint16_t tag : spec.tags) {
+    put16(frame, tag);
+    put16(frame, 0x0005);
+  }
+  uint16_t ether_type = spec.ether_type ? spec.ether_type : (spec.ipv6 ? 0x86DD : 0x0800);
+  put16(frame, ether_type);
+
+  // L4 header and payload
+  std::vector<uint8_t> l4;
+  put16(l4, spec.src_port);
+  put16(l4, spec.dst_port);
+  if (spec.protocol == 6) {
+    put16(l4, spec.seq >> 16);
+    put16(l4, spec.seq & 0xFFFF);
+    put16(l4, 0);
+    put16(l4, 0);
+    l4.push_back(uint8_t(spec.data_offset << 4));
+    l4.push_back(spec.tcp_flags);
+    put16(l4, 0xFFFF);
+    put16(l4, 0);
+    put16(l4, 0);
+    while (l4.size() < size_t(spec.data_offset) * 4) l4.push_back(0);
+  } else {
+    put16(l4, uint32_t(8 + spec.payload.size()));
+    put16(l4, 0);
+  }
+  l4.insert(l4.end(), spec.payload.begin(), spec.payload.end());
+
+  // IP header
+  if (!spec.ipv6) {
+    int version = spec.version ? spec.version : 4;
+    frame.push_back(uint8_t((version << 4) | spec.ihl));
+    frame.push_back(0);
+    put16(frame, uint32_t(std::max(spec.ihl, 5) * 4 + int(l4.size()) + spec.total_adjust));
+    put16(frame, 1);
+    put16(frame, spec.fragment);
+    frame.push_back(64);
+    frame.push_back(spec.protocol);
+    put16(frame, 0);
+    for (uint8_t byte : {10, 0, 0, int(spec.src_last)}) frame.push_back(byte);
+    for (uint8_t byte : {10, 0, 0, 2}) frame.push_back(byte);
+    for (int i = 20; i < spec.ihl * 4; ++i) frame.push_back(1);
+  } else {
+    int version = spec.version ? spec.version : 6;
+    frame.push_back(uint8_t(version << 4));
+    frame.push_back(0);
+    put16(frame, 0);
+    put16(frame, uint32_t(int(l4.size()) + spec.total_adjust));
+    frame.push_back(spec.protocol);
+    frame.push_back(64);
+    for (int i = 0; i < 16; ++i) frame.push_back(i == 0 ? 0x20 : i == 15 ? spec.src_last : 0);
+    for (int i = 0; i < 16; ++i) frame.push_back(i == 0 ? 0x20 : i == 15 ? 2 : 0);
+  }
+  frame.insert(frame.end(), l4.begin(), l4.end());
+  while (frame.size() < spec.pad_to) frame.push_back(0xEE);
+  if (spec.cut_to) frame.resize(spec.cut_to);
+  return frame;
+}
+
+std::vector<uint8_t> bytes_of(const std::string& text) {
+  return std::vector<uint8_t>(text.begin(), text.end());
+}
+
+// Table words as the formats define them
+TableWords words(std::initializer_list<uint32_t> values) {
+  TableWords result{};
+  size_t i = 0;
+  for (uint32_t value : values) result[i++] = value;
+  return result;
+}
+
+uint32_t window_word(uint32_t lo, uint32_t hi) { return lo | (hi << 16); }
+
+// Rule-list word naming (rule, slot) pairs, each in column rule mod 4
+TableWords list_word(std::initializer_list<std::pair<uint32_t, uint32_t>> pairs) {
+  TableWords result{};
+  for (auto [rule, slot] : pairs) {
+    uint32_t column = 1u | (slot << 1) | ((rule >> 2) << 3);
+    result[(rule % 4) / 2] |= column << (16 * (rule % 2));
+  }
+  return result;
+}
+
+void add_any_class(Model& model, uint32_t entry) {
+  model.table_write(kTableClass, entry, words({1u | (1u << 3), (1u << 8) | (1u << 24),
+                                               (1u << 8) | (1u << 24), 0}));
+}
+
+void add_short(Model& model, uint32_t entry, const std::string& text, uint32_t lo, uint32_t hi) {
+  uint32_t word = uint32_t(text.size()) << 24;
+  for (size_t i = 0; i < text.size(); ++i) word |= uint32_t(uint8_t(text[i])) << (8 * i);
+  model.table_write(kTableShort, entry, words({word, window_word(lo, hi)}));
+}
+
+// All-zero seeds give hash 0 for every window, so bit 0 of word 0 loads every string
+// and every string of a class starts its chain at bucket 0.
+void open_zero_hash(Model& model, int cls) {
+  for (int hash = 0; hash < 4; ++hash)
+    model.table_write(uint8_t(kTableBloomBase + 4 * cls + hash), 0, words({1}));
+}
+
+void add_signature(Model& model, int cls, uint32_t entry, uint32_t id, const std::string& text) {
+  TableWords value{};
+  value[0] = 1u | (uint32_t(text.size()) << 1) | (id << 16);
+  for (size_t i = 0; i < text.size(); ++i)
+    value[1 + i / 4] |= uint32_t(uint8_t(text[i])) << (8 * (i % 4));
+  model.table_write(uint8_t(kTableSigBase + cls), entry, value);
+}
+
+void add_string(Model& model, uint32_t id, uint32_t pointer, uint32_t count, uint32_t lo,
+                uint32_t hi) {
+  model.table_write(kTableString, id, words({pointer | (count << 16), window_word(lo, hi)}));
+}
+
+void add_rule(Model& model, uint32_t rule, uint32_t mask, uint32_t cls,
+              std::array<uint32_t, 4> windows) {
+  model.table_write(kTableRule, rule,
+                    words({1u | (mask << 1) | (cls << 8), windows[0], windows[1], windows[2],
+                           windows[3]}));
+}
+
+constexpr uint32_t kAny = (16383u << 16);
+
+FrameSpec tcp(uint32_t seq, const std::string& payload, uint8_t flags = 0x10) {
+  FrameSpec spec;
+  spec.seq = seq;
+  spec.payload = payload;
+  spec.tcp_flags = flags;
+  return spec;
+}
+
+// Parsing
+void test_parse_basic() {
+  begin("IPv4 TCP fields and padding");
+  FrameSpec spec = tcp(0x01020304, "abcd", 0x18);
+  spec.pad_to = 64;
+  auto parse = parse_frame(make_frame(spec), false, true);
+
+  // 14 + 20 + 20 + 4 = 58 bytes of headers and data, 6 bytes of padding not searched
+  CHECK(parse.header.ip_valid && !parse.header.ipv6 && parse.header.l4_valid);
+  CHECK(parse.header.tcp && parse.header.protocol == 6);
+  CHECK(parse.header.src_port == 1000 && parse.header.dst_port == 80);
+  CHECK(parse.header.seq == 0x01020304 && parse.header.tcp_flags == 0x18);
+  CHECK(parse.header.payload_len == 4);
+  CHECK(parse.payload == bytes_of("abcd"));
+  CHECK(!parse.not_inspected && !parse.truncated && !parse.unsupported);
+
+  // IPv4 a.b.c.d is held as ::ffff:a.b.c.d
+  std::array<uint8_t, 16> mapped{0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0xFF, 0xFF, 10, 0, 0, 1};
+  CHECK(parse.header.src_addr == mapped);
+  CHECK(parse.header.dst_addr[15] == 2 && parse.header.dst_addr[10] == 0xFF);
+
+  // Inspection off empties the payload but keeps the fields
+  auto off = parse_frame(make_frame(spec), false, false);
+  CHECK(off.not_inspected && off.payload.empty() && off.header.l4_valid);
+}
+
+void test_parse_vlan() {
+  begin("VLAN tags");
+  FrameSpec spec = tcp(7, "xyz");
+  spec.tags = {0x8100, 0x88A8};
+  auto two = parse_frame(make_frame(spec), false, true);
+  // Two tags are skipped, the IP header starts at 22
+  CHECK(two.header.l4_valid && two.payload == bytes_of("xyz") && !two.unsupported);
+
+  spec.tags = {0x88A8, 0x8100, 0x8100};
+  auto three = parse_frame(make_frame(spec), false, true);
+  // A third tag is unsupported
+  CHECK(three.unsupported && three.not_inspected && !three.header.ip_valid);
+  CHECK(three.payload.empty());
+
+  FrameSpec arp;
+  arp.ether_type = 0x0806;
+  arp.pad_to = 60;
+  auto other = parse_frame(make_frame(arp), false, true);
+  // Any other EtherType is unsupported
+  CHECK(other.unsupported && other.not_inspected && !other.truncated);
+}
+
+void test_parse_ipv4() {
+  begin("IPv4 options, fragments and versions");
+  FrameSpec spec = tcp(1, "data");
+  spec.ihl = 7;
+  auto options = parse_frame(make_frame(spec), false, true);
+  // Options are skipped, the TCP header starts 28 bytes into the IP header
+  CHECK(options.header.l4_valid && options.header.src_port == 1000);
+  CHECK(options.payload == bytes_of("data") && options.header.payload_len == 4);
+
+  spec = tcp(1, "data");
+  spec.fragment = 0x0010;
+  auto later = parse_frame(make_frame(spec), false, true);
+  // Nonzero offset is a non-first fragment, not searched, nothing read past IP
+  CHECK(later.fragment && !later.first_fragment && later.not_inspected);
+  CHECK(later.header.ip_valid && !later.header.l4_valid && later.header.src_port == 0);
+
+  spec.fragment = 0x2000;
+  auto first = parse_frame(make_frame(spec), false, true);
+  // MF with offset zero is a first fragment, parsed on
+  CHECK(first.fragment && first.first_fragment && !first.not_inspected);
+  CHECK(first.payload == bytes_of("data"));
+
+  spec = tcp(1, "data");
+  spec.version = 5;
+  auto version = parse_frame(make_frame(spec), false, true);
+  // EtherType IPv4 with version 5 is unsupported
+  CHECK(version.unsupported && version.not_inspected && !version.header.ip_valid);
+
+  spec = tcp(1, "data");
+  spec.protocol = 1;
+  auto icmp = parse_frame(make_frame(spec), false, true);
+  // Protocol other than 6 or 17 is unsupported, but IP fields are valid
+  CHECK(icmp.unsupported && icmp.header.ip_valid && icmp.header.protocol == 1);
+  CHECK(!icmp.header.l4_valid);
+}
+
+void test_parse_ipv6_udp() {
+  begin("IPv6 and UDP");
+  FrameSpec spec = tcp(0xFFFFFFF0u, "v6 payload");
+  spec.ipv6 = true;
+  auto v6 = parse_frame(make_frame(spec), false, true);
+  // Addresses are held as on the wire, byte 0 first
+  CHECK(v6.header.ip_valid && v6.header.ipv6 && v6.header.l4_valid);
+  CHECK(v6.header.src_addr[0] == 0x20 && v6.header.src_addr[15] == 1);
+  CHECK(v6.header.seq == 0xFFFFFFF0u && v6.payload == bytes_of("v6 payload"));
+
+  spec.protocol = 0;
+  auto hop = parse_frame(make_frame(spec), false, true);
+  // Every extension header is unsupported
+  CHECK(hop.unsupported && hop.not_inspected && hop.header.protocol == 0);
+
+  FrameSpec udp = tcp(0, "query");
+  udp.protocol = 17;
+  udp.pad_to = 60;
+  auto datagram = parse_frame(make_frame(udp), false, true);
+  // UDP header is 8 bytes, padding is not payload
+  CHECK(datagram.header.l4_valid && !datagram.header.tcp && datagram.header.seq == 0);
+  CHECK(datagram.payload == bytes_of("query") && datagram.header.payload_len == 5);
+}
+
+void test_parse_lengths() {
+  begin("length errors and truncation");
+  FrameSpec spec = tcp(1, "data");
+  spec.ihl = 4;
+  auto ihl = parse_frame(make_frame(spec), false, true);
+  // IHL below 5 is a length error, and the IP header is not valid
+  CHECK(ihl.length_error && ihl.not_inspected && !ihl.header.ip_valid);
+
+  spec = tcp(1, "data");
+  spec.total_adjust = -30;
+  auto total = parse_frame(make_frame(spec), false, true);
+  // Total length 14 is below IHL x 4
+  CHECK(total.length_error && total.not_inspected && total.header.ip_valid);
+
+  spec = tcp(1, "data");
+  spec.data_offset = 4;
+  auto offset = parse_frame(make_frame(spec), false, true);
+  // Data offset below 5 is a length error
+  CHECK(offset.length_error && !offset.header.l4_valid && offset.not_inspected);
+
+  spec = tcp(1, "");
+  spec.data_offset = 6;
+  spec.total_adjust = -4;
+  auto beyond = parse_frame(make_frame(spec), false, true);
+  // Data offset x 4 = 24 above an IP payload of 20
+  CHECK(beyond.length_error && !beyond.header.l4_valid);
+
+  FrameSpec udp = tcp(0, "");
+  udp.protocol = 17;
+  udp.total_adjust = -2;
+  auto short_udp = parse_frame(make_frame(udp), false, true);
+  // UDP IP payload of 6 is below 8
+  CHECK(short_udp.length_error && short_udp.not_inspected);
+
+  spec = tcp(1, "0123456789");
+  spec.cut_to = 14 + 20 + 10;
+  auto inside = parse_frame(make_frame(spec), false, true);
+  // Ends inside the TCP header, so truncated and not searched
+  CHECK(inside.truncated && inside.ends_in_headers && inside.not_inspected);
+  CHECK(inside.header.ip_valid && !inside.header.l4_valid && inside.payload.empty());
+
+  spec.cut_to = 14 + 20 + 20 + 6;
+  auto after = parse_frame(make_frame(spec), false, true);
+  // Ends after the L4 header, searched over the 6 bytes present
+  CHECK(after.truncated && !after.ends_in_headers && !after.not_inspected);
+  CHECK(after.payload == bytes_of("012345") && after.header.payload_len == 10);
+
+  std::vector<uint8_t> runt(10, 0);
+  auto tiny = parse_frame(runt, true, true);
+  // Ends before the EtherType
+  CHECK(tiny.truncated && tiny.not_inspected && tiny.mac_error && !tiny.unsupported);
+}
+
+// Header classes
+void test_classes() {
+  begin("header classes");
+  Build build = Build::large();
+  TableBank bank(build);
+
+  // Address 0 is 10.0.0.0/24 IPv4, address 1 is 2000::/16 IPv6
+  bank.write(kTableAddress, 0, words({0x0A000000, 0x0000FFFF, 0, 0, 24u | (1u << 31)}));
+  bank.write(kTableAddress, 1, words({0, 0, 0, 0x20000000, 16u | (1u << 8) | (1u << 31)}));
+  bank.write(kTablePortRange, 0, words({80u | (80u << 16)}));
+  bank.write(kTablePortRange, 1, words({1000u | (2000u << 16)}));
+
+  // Class 0 any, 1 IPv4 TCP from address 0, 2 IPv6 source, 3 not from address 0
+  bank.write(kTableClass, 0, words({1u | (1u << 3), (1u << 8) | (1u << 24),
+                                    (1u << 8) | (1u << 24), 0}));
+  bank.write(kTableClass, 1, words({1u | (1u << 1) | (6u << 8), 0u | (1u << 24),
+                                    (1u << 8) | (1u << 24), 0}));
+  bank.write(kTableClass, 2, words({1u | (2u << 1) | (1u << 3), 1u | (1u << 24),
+                                    (1u << 8) | (1u << 24), 0}));
+  bank.write(kTableClass, 3, words({1u | (1u << 3), (1u << 9) | (1u << 24),
+                                    (1u << 8) | (1u << 24), 0}));
+  // Class 4 source port in range 1, destination port 80; 5 SYN without ACK
+  bank.write(kTableClass, 4, words({1u | (3u << 1) | (1u << 3), (1u << 8) | (1u << 24),
+                                    1u | (0u << 16), 0}));
+  bank.write(kTableClass, 5, words({1u | (1u << 3), (1u << 8) | (1u << 24),
+                                    (1u << 8) | (1u << 24), 0x02u | (0x12u << 8)}));
+  // Class 6 is not valid; class 7 uses address index 64, which drops to 0
+  bank.write(kTableClass, 6, words({0u | (1u << 3), (1u << 8) | (1u << 24),
+                                    (1u << 8) | (1u << 24), 0}));
+  bank.write(kTableClass, 7, words({1u | (1u << 3), 64u | (1u << 24),
+                                    (1u << 8) | (1u << 24), 0}));
+
+  auto v4 = parse_frame(make_frame(tcp(1, "x", 0x02)), false, true).header;
+  auto classes = class_vector(build, bank, v4);
+  CHECK(classes.size() == 256);
+  CHECK(classes[0] && classes[1] && !classes[2] && !classes[3]);
+  CHECK(classes[4] && classes[5] && !classes[6] && classes[7]);
+
+  FrameSpec spec = tcp(1, "x", 0x12);
+  spec.ipv6 = true;
+  auto v6 = parse_frame(make_frame(spec), false, true).header;
+  classes = class_vector(build, bank, v6);
+  // IPv6 fails family 1 and the IPv4 entry, so the inverted entry matches
+  CHECK(classes[0] && !classes[1] && classes[2] && classes[3] && classes[4] && !classes[5]);
+
+  spec = tcp(1, "x");
+  spec.src_last = 1;
+  spec.tags = {0x8100, 0x8100, 0x8100};
+  auto none = parse_frame(make_frame(spec), false, true).header;
+  classes = class_vector(build, bank, none);
+  // No IP: only family 0 classes with "any" or inverted conditions hold
+  CHECK(classes[0] && !classes[1] && !classes[2] && classes[3] && !classes[4] && !classes[5]);
+
+  TableWords back = bank.read(kTableClass, 7);
+  // Index fields keep only the table width, 6 bits for 64 addresses
+  CHECK((back[1] & 0xFF) == 0);
+}
+
+// Table read-back
+void test_tables() {
+  begin("table bank shapes");
+  Build build = Build::large();
+  TableBank bank(build);
+  CHECK(bank.valid_index(kTableAddress, 63) && !bank.valid_index(kTableAddress, 64));
+  CHECK(bank.valid_index(kTableH3Seed, 895) && !bank.valid_index(kTableH3Seed, 896));
+  CHECK(bank.valid_index(0x2B, 255) && !bank.valid_index(0x2C, 0));
+  CHECK(bank.valid_index(0x36, 2047) && !bank.valid_index(0x37, 0));
+  CHECK(bank.valid_index(kTableString, 3135) && !bank.valid_index(kTableString, 3136));
+  CHECK(!bank.valid_index(0x04, 0) && !bank.valid_index(0x12, 0));
+
+  // Unnamed bits read back as zero
+  bank.write(kTableShort, 3, words({0xFFFFFFFF, 0xFFFFFFFF, 0xFFFFFFFF}));
+  TableWords back = bank.read(kTableShort, 3);
+  CHECK(back[0] == 0x03FFFFFF && back[1] == 0x3FFF3FFF && back[2] == 0);
+  bank.write(0x34, 0, words({0xFFFFFFFF, 0xFFFFFFFF, 0xFFFFFFFF, 0xFFFFFFFF}));
+  back = bank.read(0x34, 0);
+  // Class 0 keeps 7 string bytes; string ID has 12 bits
+  CHECK(back[0] == 0x0FFF00FF && back[1] == 0xFFFFFFFF && back[2] == 0x00FFFFFF && !back[3]);
+
+  Build small = Build::small_build();
+  TableBank small_bank(small);
+  CHECK(small_bank.valid_index(kTableString, 783) && !small_bank.valid_index(kTableString, 784));
+  small_bank.write(kTableRule, 0, words({0xFFFFFFFF}));
+  // Small build classes need 6 bits
+  CHECK(small_bank.read(kTableRule, 0)[0] == (0x1Fu | (0x3Fu << 8)));
+}
+
+// Verdict layout
+void test_verdict() {
+  begin("verdict bits");
+  Verdict verdict;
+  verdict.rule_count = 5;
+  verdict.rule_ids = {1, 2, 0xFFF};
+  verdict.overflow = true;
+  verdict.gen_bit = true;
+  uint64_t bits = verdict.pack();
+  // Count at 12:0, IDs at 24:13, 36:25, 48:37, overflow 49, GEN 60
+  CHECK(bits == (5ull | (1ull << 13) | (2ull << 25) | (0xFFFull << 37) | (1ull << 49) |
+                 (1ull << 60)));
+  Verdict flags;
+  flags.not_inspected = flags.truncated = flags.context_error = true;
+  CHECK(flags.pack() == ((1ull << 50) | (1ull << 54) | (1ull << 59)));
+  Verdict round = Verdict::unpack(bits | (1ull << 57));
+  CHECK(round.rule_count == 5 && round.rule_ids[2] == 0xFFF && round.overflow && round.gap);
+  CHECK(round.gen_bit && !round.new_flow && round.pack() == (bits | (1ull << 57)));
+}
+
+// Flow hash
+void test_crc() {
+  begin("flow hash");
+  // zlib crc32 of 37 zero bytes, computed with Python's zlib
+  CHECK(flow_crc32(HeaderFields{}) == 0x24D17F64u);
+
+  // 10.0.0.1:1000 to 10.0.0.2:80 TCP, also from zlib
+  auto header = parse_frame(make_frame(tcp(1, "")), false, true).header;
+  CHECK(flow_crc32(header) == 0x5B90AEF9u);
+
+  Model model(Build::large());
+  model.set_ctrl(true, true);
+  model.swap();
+  auto result = model.process(make_frame(tcp(1, "", 0x02)), false);
+  // Low 16 bits index the context
+  CHECK(result.uses_context && result.context_index == 0xAEF9);
+
+  Model small(Build::small_build());
+  small.set_ctrl(true, true);
+  add_short(small, 0, "z", 0, 16383);
+  small.swap();
+  result = small.process(make_frame(tcp(1, "az", 0x02)), false);
+  // Small build: 14 index bits, short entry 0 is string 768
+  CHECK(result.context_index == (0xAEF9 & 0x3FFF));
+  CHECK(result.events.size() == 1 && result.events[0].first == 768);
+}
+
+// Generations and strings
+void load_basics(Model& model) {
+  add_any_class(model, 0);
+  open_zero_hash(model, 0);
+  open_zero_hash(model, 1);
+}
+
+void test_generations() {
+  begin("generations and short strings");
+  Model model(Build::large());
+  load_basics(model);
+  model.set_ctrl(true, false);
+  add_short(model, 0, "ab", 0, 16383);
+  add_string(model, 3072, 0, 1, 0, 0);
+  model.table_write(kTableRuleList, 0, list_word({{1, 0}}));
+  // Rule 1 is column 1, W0[31:16]: valid, slot 0, field 0
+  CHECK(model.table_read(kTableRuleList, 0)[0] == 0x00010000u);
+
+  FrameSpec spec = tcp(1, "xxab");
+  spec.protocol = 17;
+  auto before = model.process(make_frame(spec), false);
+  // No generation valid: not inspected, packet 0
+  CHECK(before.verdict.not_inspected && before.pkt_num == 0 && before.rules.empty());
+
+  model.swap();
+  add_rule(model, 1, 1, 0, {kAny, 0, 0, 0});  // into the new shadow, bank 0
+  auto missing = model.process(make_frame(spec), false);
+  CHECK(!missing.verdict.not_inspected && missing.pkt_num == 1 && missing.verdict.gen_bit);
+  CHECK(missing.events.size() == 1 && missing.events[0].first == 3072);
+  // "ab" ends at 3, and the string-table HI of 0 does not apply to a short string
+  CHECK(missing.events[0].second == 3);
+  CHECK(missing.rules.empty());         // the rule went to the shadow bank
+
+  model.table_write(kTableRule, 1, TableWords{});
+  model.swap();
+  // Bank 0 is active now and has no short string
+  auto swapped = model.process(make_frame(spec), false);
+  CHECK(swapped.gen == 2 && !swapped.verdict.gen_bit && swapped.events.empty());
+
+  model.reset();
+  model.set_ctrl(true, false);
+  auto after_reset = model.process(make_frame(spec), false);
+  // Reset leaves no generation valid and restarts packet numbers
+  CHECK(after_reset.pkt_num == 0 && after_reset.gen == 0 && after_reset.verdict.not_inspected);
+  CHECK(!model.gen_valid() && model.gen_number() == 0);
+}
+
+void test_bounds() {
+  begin("string bounds");
+  Model model(Build::large());
+  load_basics(model);
+  model.set_ctrl(true, false);
+  add_short(model, 0, "a", 2, 5);
+  add_short(model, 1, "b", 0, 1);
+  add_signature(model, 0, 0, 5, "WXYZ");
+  add_string(model, 5, 0, 0, 3, 16383);
+  add_signature(model, 0, 1, 6, "QRST");
+  add_string(model, 6, 0, 0, 0, 2);
+  model.swap();
+
+  FrameSpec spec = tcp(1, "a-a-bWXYZWXYZaQRSTb");
+  spec.protocol = 17;
+  auto result = model.process(make_frame(spec), false);
+  std::map<uint32_t, uint32_t> events(result.events.begin(), result.events.end());
+  // "a" ends at 0 and 2; LO 2 takes 2, inside HI 5
+  CHECK(events.count(3072) && events[3072] == 2);
+  // "b" first ends at 4, beyond HI 1, so no event although it also ends at 18
+  CHECK(!events.count(3073));
+  // "WXYZ" ends at 8, at or after LO 3
+  CHECK(events.count(5) && events[5] == 8);
+  // "QRST" first ends at 17, above HI 2
+  CHECK(!events.count(6));
+  CHECK(result.events.size() == 2);
+}
+
+void test_rules() {
+  begin("rules, windows and classes");
+  Model model(Build::large());
+  load_basics(model);
+  model.set_ctrl(true, false);
+
+  // Class 1 needs destination port 443, which the packet does not have
+  model.table_write(kTablePortRange, 0, words({443u | (443u << 16)}));
+  model.table_write(kTableClass, 1, words({1u | (1u << 3), (1u << 8) | (1u << 24),
+                                           (1u << 8) | (0u << 16), 0}));
+  add_short(model, 0, "k", 0, 16383);
+  add_short(model, 1, "m", 0, 16383);
+  add_string(model, 3072, 0, 2, 0, 16383);
+  add_string(model, 3073, 2, 1, 0, 16383);
+  // "k" names rules 4 slot 0, 8 slot 0, 9 slot 1, 12, 13, 14 slot 0 and 21 slot 0
+  model.table_write(kTableRuleList, 0, list_word({{4, 0}, {9, 1}, {14, 0}}));
+  model.table_write(kTableRuleList, 1, list_word({{8, 0}, {13, 0}}));
+  model.table_write(kTableRuleList, 2, list_word({{12, 0}, {9, 0}}));
+  model.table_write(kTableRuleList, 3, list_word({{21, 0}}));
+
+  add_rule(model, 4, 1, 0, {window_word(0, 3), 0, 0, 0});   // "k" at 5 is outside
+  add_rule(model, 8, 1, 0, {window_word(5, 5), 0, 0, 0});   // exactly at 5
+  add_rule(model, 9, 3, 0, {kAny, kAny, 0, 0});             // "m" slot 0, "k" slot 1
+  add_rule(model, 12, 1, 0, {kAny, 0, 0, 0});               // "m"
+  add_rule(model, 13, 1, 1, {kAny, 0, 0, 0});               // class 1 not set
+  add_rule(model, 14, 1, 0, {kAny, 0, 0, 0});
+  add_rule(model, 21, 1, 0, {kAny, 0, 0, 0});               // not in any read list
+  model.swap();
+
+  FrameSpec spec = tcp(1, "mm---k--");
+  spec.protocol = 17;
+  auto result = model.process(make_frame(spec), false);
+  // Fired: 8, 9, 12, 14 in ascending order
+  CHECK((result.rules == std::vector<uint32_t>{8, 9, 12, 14}));
+  CHECK(result.verdict.rule_count == 4 && result.verdict.overflow);
+  CHECK(result.verdict.rule_ids == (std::array<uint32_t, 3>{8, 9, 12}));
+
+  spec.payload = "k";
+  result = model.process(make_frame(spec), false);
+  // "k" at 0 fires 4 and 14 only; 9 lacks "m"
+  CHECK((result.rules == std::vector<uint32_t>{4, 14}) && !result.verdict.overflow);
+  CHECK(result.verdict.rule_ids == (std::array<uint32_t, 3>{4, 14, 0}));
+}
+
+// Flow tracking
+struct FlowModel {
+  Model model{Build::large()};
+  FlowModel() {
+    load_basics(model);
+    model.set_ctrl(true, true);
+    // Class 1 string "SECRETKEY", ID 1024, rule 5 slot 0
+    add_signature(model, 1, 0, 1024, "SECRETKEY");
+    add_string(model, 1024, 0, 1, 0, 16383);
+    model.table_write(kTableRuleList, 0, list_word({{5, 0}}));
+    add_rule(model, 5, 1, 0, {kAny, 0, 0, 0});
+    model.swap();
+  }
+  PacketResult send(uint32_t seq, const std::string& payload, uint8_t flags = 0x10,
+                    bool mac_error = false, bool read_error = false) {
+    return model.process(make_frame(tcp(seq, payload, flags)), mac_error, read_error);
+  }
+};
+
+void test_straddle() {
+  begin("string across segments");
+  FlowModel flow;
+  auto syn = flow.send(100, "", 0x02);
+  // SYN creates, next = 100 + 0 + 1
+  CHECK(syn.uses_context && syn.verdict.new_flow && !syn.carried);
+
+  auto first = flow.send(101, "xxxxSECR");
+  CHECK(first.carried && first.tail_len == 0 && first.rules.empty() && !first.verdict.new_flow);
+
+  auto keepalive = flow.send(108, "");
+  // Length 0 and seq before next 109: row 6, no flag, no change
+  CHECK(!keepalive.carried && !keepalive.verdict.gap && !keepalive.verdict.retransmission);
+  CHECK(keepalive.context_index == first.context_index);
+
+  auto second = flow.send(109, "ETKEYzz");
+  // Tail "xxxxSECR" in front, the string ends at payload position 4
+  CHECK(second.carried && second.tail_len == 8);
+  CHECK(second.events.size() == 1 && second.events[0].first == 1024 &&
+        second.events[0].second == 4);
+  CHECK((second.rules == std::vector<uint32_t>{5}) && second.verdict.rule_ids[0] == 5);
+
+  auto image = flow.model.context_bytes(second.context_index);
+  // next = 109 + 7 = 116, tail is the last 15 stream bytes
+  CHECK(image[37] == 1 && image[40] == 116 && image[41] == 0 && image[56] == 15);
+  CHECK(std::memcmp(image.data() + 112, "xxxxSECRETKEYzz", 15) == 0 && image[127] == 0);
+  CHECK(image[36] == 6 && image[32] == 0x03 && image[33] == 0xE8 && image[35] == 80);
+  CHECK(image[10] == 0xFF && image[15] == 1 && image[31] == 2);
+
+  auto again = flow.send(116, "zz");
+  // The occurrence lies wholly in the tail and is not reported again
+  CHECK(again.carried && again.events.empty() && again.rules.empty());
+}
+
+void test_flow_rows() {
+  begin("sequence classification rows");
+  FlowModel flow;
+  flow.send(1000, "", 0x02);                       // next 1001
+  flow.send(1001, "xxxxSECR");                     // next 1009
+
+  auto retransmit = flow.send(1001, "xxxxSECR");
+  // Length 8 and 1001 + 8 at next: row 7, no advance
+  CHECK(retransmit.verdict.retransmission && !retransmit.carried);
+
+  auto bad = flow.send(1009, "ETKEY", 0x10, true);
+  // MAC error: carried and searched, but the context does not commit
+  CHECK(bad.carried && bad.verdict.mac_error && bad.rules.size() == 1);
+  auto good = flow.send(1009, "ETKEY");
+  CHECK(good.carried && good.rules.size() == 1);  // next still 1009
+
+  auto gap = flow.send(2000, "ETKEY");
+  // Ahead of next 1014: row 5, no tail, restarted
+  CHECK(gap.verdict.gap && !gap.carried && gap.rules.empty());
+  auto after_gap = flow.send(2005, "SECRETKEY");
+  CHECK(after_gap.carried && after_gap.tail_len == 5 && after_gap.rules.size() == 1);
+
+  auto overlap = flow.send(2010, "ABCDEFGHIJ");
+  // 2010 before next 2014, 2020 beyond it: row 8, restarted at this packet
+  CHECK(overlap.verdict.retransmission && !overlap.carried);
+  auto image = flow.model.context_bytes(overlap.context_index);
+  CHECK(image[40] == (2020 & 0xFF) && image[41] == (2020 >> 8) && image[56] == 10);
+
+  auto reset = flow.send(2020, "", 0x14);
+  // RST: row 3, invalidated, no flag
+  CHECK(!reset.verdict.new_flow && !reset.verdict.gap && !reset.carried);
+  CHECK((flow.model.context_bytes(reset.context_index)[37] & 1) == 0);
+  auto reopen = flow.send(2020, "abc");
+  // Valid bit clear: row 2, new flow
+  CHECK(reopen.verdict.new_flow && !reopen.carried);
+
+  auto error = flow.send(2023, "abc", 0x10, false, true);
+  // Read error: row 1, created from this packet
+  CHECK(error.verdict.context_error && !error.verdict.new_flow && !error.carried);
+
+  FrameSpec cut = tcp(2026, "SECRETKEY");
+  cut.cut_to = 14 + 20 + 20 + 4;
+  auto truncated = flow.model.process(make_frame(cut), false);
+  // Truncated after the header: searched over 4 bytes, no commit
+  CHECK(truncated.carried && truncated.verdict.truncated && truncated.events.empty());
+  auto follow = flow.send(2026, "x");
+  CHECK(follow.carried && follow.tail_len == 3);
+}
+
+void test_flow_wrap_and_syn() {
+  begin("serial wrap, FIN, SYN and other flows");
+  FlowModel flow;
+  flow.send(0xFFFFFFF0u, "", 0x02);                // next FFFFFFF1
+  auto wrap = flow.send(0xFFFFFFF1u, "0123456789abcdefSECR");
+  // next wraps to 0xFFFFFFF1 + 20 = 5
+  CHECK(wrap.carried);
+  auto image = flow.model.context_bytes(wrap.context_index);
+  CHECK(image[40] == 5 && image[41] == 0 && image[43] == 0);
+  auto old = flow.send(0xFFFFFFF8u, "89");
+  // 0xFFFFFFF8 + 2 = 0xFFFFFFFA is before 5 across the wrap: row 7
+  CHECK(old.verdict.retransmission && !old.verdict.gap);
+  auto ahead = flow.send(0x7FFFFFFFu, "x");
+  // 0x7FFFFFFF - 5 is below 2^31: ahead, row 5
+  CHECK(ahead.verdict.gap);
+
+  auto syn = flow.send(0x80000000u, "ab", 0x02);
+  // SYN recreates regardless of seq: next = seq + 2 + 1
+  CHECK(syn.verdict.new_flow);
+  auto fin = flow.send(0x80000003u, "cd", 0x11);
+  // Continued with FIN: next = next + 2 + 1
+  CHECK(fin.carried && fin.tail_len == 2);
+  image = flow.model.context_bytes(fin.context_index);
+  CHECK(image[40] == 6 && image[43] == 0x80 && image[56] == 4);
+
+  // Another source is another tuple, so it gets its own context or takes one over
+  FrameSpec other = tcp(5, "SECRETKEY");
+  other.src_last = 9;
+  auto third = flow.model.process(make_frame(other), false);
+  CHECK(third.verdict.new_flow && third.rules.size() == 1);
+
+  // UDP and first fragments never use a context
+  FrameSpec udp = tcp(0, "SECRETKEY");
+  udp.protocol = 17;
+  auto datagram = flow.model.process(make_frame(udp), false);
+  CHECK(!datagram.uses_context && datagram.rules.size() == 1);
+  FrameSpec fragment = tcp(0, "SECRETKEY");
+  fragment.fragment = 0x2000;
+  auto first = flow.model.process(make_frame(fragment), false);
+  CHECK(!first.uses_context && first.verdict.fragment && first.rules.size() == 1);
+}
+
+void test_chain() {
+  begin("bucket chains");
+  Model model(Build::large());
+  load_basics(model);
+  model.set_ctrl(true, false);
+
+  // Ten strings share the prefix "AAAA", so nine links chain buckets 0 to 9
+  for (uint32_t i = 0; i < 10; ++i) {
+    std::string text = "AAAA" + std::string(1, char('0' + i));
+    add_signature(model, 0, i * 4, i, text);
+    add_string(model, i, 0, 0, 0, 16383);
+    model.table_write(kTableLinkBase + 0, i, words({(i + 1) | (1u << 31)}));
+  }
+  // String 20 is valid but its Bloom bit is clear in class 2
+  add_signature(model, 2, 0, 2048 + 20, "0123456789abcdefg");
+  add_string(model, 2048 + 20, 0, 0, 0, 16383);
+  model.swap();
+
+  FrameSpec spec = tcp(0, "AAAA0 AAAA7 AAAA8 AAAA9 0123456789abcdefg");
+  spec.protocol = 17;
+  auto result = model.process(make_frame(spec), false);
+  std::map<uint32_t, uint32_t> events(result.events.begin(), result.events.end());
+  // Buckets 0 to 7 are visited, so strings 0 and 7 are found and 8 and 9 are not
+  CHECK(events.count(0) && events.count(7) && !events.count(8) && !events.count(9));
+  CHECK(!events.count(2068) && result.events.size() == 2);
+}
+
+void test_hashes() {
+  begin("H3 hashes and first buckets");
+  Model model(Build::large());
+  model.set_ctrl(true, false);
+  add_any_class(model, 0);
+
+  // Class 0 window 01 00 00 00 sets input bit 0 only, so hash h is seed 224h
+  for (uint32_t hash = 0; hash < 4; ++hash) {
+    model.table_write(kTableH3Seed, 224 * hash, words({100 + hash}));
+    if (hash < 3) model.table_write(uint8_t(0x20 + hash), 3, words({0xFFu << 4}));
+  }
+  // Bloom bit 103 (word 3 bit 7) of hash 3 is set later; first bucket (100 ^ 7) = 99
+  model.table_write(0x30, 101, words({7}));
+  const std::string four("\x01\x00\x00\x00Q", 5);
+  add_signature(model, 0, 99 * 4 + 2, 17, four);
+  add_string(model, 17, 0, 0, 0, 16383);
+  add_signature(model, 0, 100 * 4, 18, std::string("\x01\x00\x00\x00R", 5));
+  add_string(model, 18, 0, 0, 0, 16383);
+
+  // Class 1 window 00 02 00.. sets input bit 9: seed rows 32 + 9 + 224h hold 2000 + h
+  for (uint32_t hash = 0; hash < 4; ++hash) {
+    model.table_write(kTableH3Seed, 41 + 224 * hash, words({2000 + hash}));
+    model.table_write(uint8_t(0x24 + hash), 62, words({0xFu << 16}));
+  }
+  // 2001 mod 512 = 465 has displacement 0, so the first bucket is 2000 mod 512 = 464
+  const std::string eight("\x00\x02\x00\x00\x00\x00\x00\x00!", 9);
+  add_signature(model, 1, 464 * 4, 1030, eight);
+  add_string(model, 1030, 0, 0, 0, 16383);
+  model.swap();
+
+  FrameSpec spec = tcp(0, "--" + four + "--" + std::string("\x01\x00\x00\x00R", 5) + eight);
+  spec.protocol = 17;
+  auto result = model.process(make_frame(spec), false);
+  std::map<uint32_t, uint32_t> events(result.events.begin(), result.events.end());
+  // Hash 3 misses its Bloom bit, so no class 0 string; "R" sits in the wrong bucket anyway
+  CHECK(!events.count(17) && !events.count(18));
+  // The class 1 string ends at 2 + 5 + 2 + 5 + 9 - 1 = 22
+  CHECK(events.count(1030) && events[1030] == 22 && events.size() == 1);
+
+  // Load every entry again into the shadow bank, now with hash 3 bit 103 set
+  model.table_write(0x23, 3, words({0xFFu << 4}));
+  for (uint32_t hash = 0; hash < 4; ++hash) {
+    model.table_write(kTableH3Seed, 224 * hash, words({100 + hash}));
+    model.table_write(kTableH3Seed, 41 + 224 * hash, words({2000 + hash}));
+    model.table_write(uint8_t(0x20 + hash), 3, words({0xFFu << 4}));
+    model.table_write(uint8_t(0x24 + hash), 62, words({0xFu << 16}));
+  }
+  model.table_write(0x30, 101, words({7}));
+  add_signature(model, 0, 99 * 4 + 2, 17, four);
+  add_signature(model, 0, 100 * 4, 18, std::string("\x01\x00\x00\x00R", 5));
+  add_signature(model, 1, 464 * 4, 1030, eight);
+  add_string(model, 17, 0, 0, 0, 16383);
+  add_string(model, 18, 0, 0, 0, 16383);
+  add_string(model, 1030, 0, 0, 0, 16383);
+  add_any_class(model, 0);
+  model.swap();
+  // Bank 0 is active; "01 00 00 00 Q" ends at 2 + 5 - 1 = 6
+  result = model.process(make_frame(spec), false);
+  events = std::map<uint32_t, uint32_t>(result.events.begin(), result.events.end());
+  CHECK(events.count(17) && events[17] == 6 && !events.count(18) && events.count(1030));
+}
+
+// Brute-force search over the whole stream of one flow cut into random segments
+void test_random_stream() {
+  begin("random segments against a search of the whole stream");
+  std::mt19937 rng(1);
+  auto random_text = [&](size_t length) {
+    std::string text;
+    for (size_t i = 0; i < length; ++i) text += char('a' + rng() % 2);
+    return text;
+  };
+
+  for (int round = 0; round < 20; ++round) {
+    Model model(Build::large());
+    model.set_ctrl(true, true);
+    add_any_class(model, 0);
+    std::vector<std::pair<uint32_t, std::string>> strings;
+
+    // Three short strings and four strings per Bloom class, all in bucket 0
+    for (uint32_t entry = 0; entry < 3; ++entry) {
+      strings.emplace_back(3072 + entry, random_text(1 + rng() % 3));
+      add_short(model, entry, strings.back().second, 0, 16383);
+    }
+    const uint32_t min_length[3] = {4, 8, 16};
+    const uint32_t spread[3] = {4, 8, 49};
+    for (int cls = 0; cls < 3; ++cls) {
+      open_zero_hash(model, cls);
+      for (uint32_t slot = 0; slot < 4; ++slot) {
+        uint32_t id = 1024 * cls + slot;
+        strings.emplace_back(id, random_text(min_length[cls] + rng() % spread[cls]));
+        add_signature(model, cls, slot, id, strings.back().second);
+        add_string(model, id, 0, 0, 0, 16383);
+      }
+    }
+    model.swap();
+
+    // Plant every string a few times in the stream
+    std::string stream = random_text(1500);
+    for (const auto& [id, text] : strings) {
+      for (int copy = 0; copy < 3; ++copy) {
+        size_t at = rng() % (stream.size() - text.size());
+        stream.replace(at, text.size(), text);
+      }
+    }
+
+    uint32_t seq = rng();
+    model.process(make_frame(tcp(seq, "", 0x02)), false);
+    seq += 1;
+    int mismatches = 0;
+    for (size_t start = 0; start < stream.size();) {
+      size_t length = std::min<size_t>(rng() % 150, stream.size() - start);
+      auto result = model.process(make_frame(tcp(seq, stream.substr(start, length))), false);
+      std::map<uint32_t, uint32_t> got(result.events.begin(), result.events.end());
+
+      // First end inside this segment of each string
+      std::map<uint32_t, uint32_t> want;
+      for (const auto& [id, text] : strings) {
+        for (size_t end = start; end < start + length; ++end) {
+          if (end + 1 < text.size()) continue;
+          if (stream.compare(end + 1 - text.size(), text.size(), text) == 0) {
+            want[id] = uint32_t(end - start);
+            break;
+          }
+        }
+      }
+      if (got != want || !result.carried) ++mismatches;
+      seq += uint32_t(length);
+      start += length;
+    }
+    CHECK(mismatches == 0);
+  }
+}
+
+}  // namespace
+
+int main() {
+  test_parse_basic();
+  test_parse_vlan();
+  test_parse_ipv4();
+  test_parse_ipv6_udp();
+  test_parse_lengths();
+  test_classes();
+  test_tables();
+  test_verdict();
+  test_crc();
+  test_generations();
+  test_bounds();
+  test_rules();
+  test_straddle();
+  test_flow_rows();
+  test_flow_wrap_and_syn();
+  test_chain();
+  test_hashes();
+  test_random_stream();
+  std::printf("%d passed, %d failed\n", passed, failed);
+  return failed == 0 ? 0 : 1;
+}
