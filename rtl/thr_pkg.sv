@@ -4,6 +4,7 @@ package thr_pkg;
 
   // Build selection
 `ifdef THR_SMALL
+  localparam bit SMALL_BUILD = 1'b1;
   localparam int BEAT_BYTES = 16;
   localparam int SHORT_ENTRIES = 16;
   localparam int CLASS_STRINGS = 256;
@@ -19,6 +20,7 @@ package thr_pkg;
   localparam int LANES = 2;
   localparam int BUCKETS = 128;
 `else
+  localparam bit SMALL_BUILD = 1'b0;
   localparam int BEAT_BYTES = 32;
   localparam int SHORT_ENTRIES = 64;
   localparam int CLASS_STRINGS = 1024;

@@ -41,15 +41,24 @@ while IFS=$'\t' read -r id unit file line kind old new target; do
   if ! make -s "$target-build" RTL_DIR="$dir/rtl" BUILD="$dir/build" > "$dir/build.log" 2>&1; then
     echo "mutants: $id no build"
     broken=$((broken + 1))
-  elif timeout 900 make -s "$target" RTL_DIR="$dir/rtl" BUILD="$dir/build" > "$dir/test.log" 2>&1; then
-    echo "mutants: $id survived"
-    survived=$((survived + 1))
   else
-    echo "mutants: $id killed"
-    killed=$((killed + 1))
+    # A wall-clock time-out is no kill, only the testbench's own checks are
+    status=0
+    timeout 900 make -s "$target" RTL_DIR="$dir/rtl" BUILD="$dir/build" > "$dir/test.log" 2>&1 \
+      || status=$?
+    if [ "$status" -eq 0 ]; then
+      echo "mutants: $id survived"
+      survived=$((survived + 1))
+    elif [ "$status" -eq 124 ]; then
+      echo "mutants: $id timed out"
+      broken=$((broken + 1))
+    else
+      echo "mutants: $id killed"
+      killed=$((killed + 1))
+    fi
   fi
 done < "$table"
 
-echo "mutants: $killed killed, $survived survived, $broken no build"
+echo "mutants: $killed killed, $survived survived, $broken no build or timed out"
 echo "$killed passed, $((survived + broken)) failed"
 [ $((survived + broken)) -eq 0 ]

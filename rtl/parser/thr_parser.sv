@@ -111,24 +111,10 @@ module thr_parser
     end
   end
 
-  // Announce the packet start
-  logic pkt_start_valid_r;
-  logic pkt_start_bank_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      pkt_start_valid_r <= 1'b0;
-      pkt_start_bank_r  <= 1'b0;
-    end else begin
-      pkt_start_valid_r <= accept_first;
-      if (accept_first) begin
-        pkt_start_bank_r <= i_gen.number[0];
-      end
-    end
-  end
-
-  assign o_pkt_start_valid = i_rst_n && pkt_start_valid_r;
-  assign o_pkt_start_bank  = pkt_start_bank_r;
+  // Announce the packet start in the cycle of its first beat, so that the generation
+  // count in control already holds it when a swap in the same cycle takes effect
+  assign o_pkt_start_valid = accept_first;
+  assign o_pkt_start_bank  = i_gen.number[0];
 
   // Clear lanes past tkeep
   frame_beat_t beat_in;
@@ -445,11 +431,6 @@ module thr_parser
   a_pending_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     end_pending_r <= SLOT_W'(END_SLOTS) && header_pending_r <= SLOT_W'(HEADER_SLOTS));
-
-  a_start_pulse :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pkt_start_valid |-> $past(
-      accept_first
-  ));
 
   a_frame_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -1,0 +1,859 @@
+// Register slave, table access and generation testbench
+
+#include <cstdint>
+#include <cstdio>
+#include <deque>
+#include <functional>
+#include <map>
+#include <memory>
+#include <random>
+#include <string>
+#include <tuple>
+#include <vector>
+
+#include "../common/thr_build.h"
+#include "Vthr_control.h"
+#include "verilated.h"
+
+namespace {
+
+#ifdef THR_SMALL
+const thr::Build kBuild = thr::Build::small_build();
+#else
+const thr::Build kBuild = thr::Build::large();
+#endif
+
+// Register map
+const uint16_t kId = 0x000;
+const uint16_t kVersion = 0x004;
+const uint16_t kConfig = 0x008;
+const uint16_t kCtrl = 0x010;
+const uint16_t kCtxBaseLo = 0x018;
+const uint16_t kCtxBaseHi = 0x01C;
+const uint16_t kGenCtrl = 0x020;
+const uint16_t kGenStatus = 0x024;
+const uint16_t kGenNumber = 0x028;
+const uint16_t kErrStatus = 0x030;
+const uint16_t kTableSel = 0x040;
+const uint16_t kTableIndex = 0x044;
+const uint16_t kTableCmd = 0x048;
+const uint16_t kTableStatus = 0x04C;
+const uint16_t kTableData = 0x080;
+const uint16_t kCounterFirst = 0x100;
+const uint16_t kCounterLast = 0x1B4;
+const int kTableWords = 18;
+
+// Field values
+const uint32_t kIdValue = 0x54485231;
+const uint32_t kVersionValue = 0x00010000;
+const uint32_t kPending = 1u << 0;
+const uint32_t kGenValid = 1u << 1;
+const uint32_t kErrAxiRead = 1u << 0;
+const uint32_t kErrAxiWrite = 1u << 1;
+const uint32_t kErrTableCmd = 1u << 2;
+const uint32_t kErrSwap = 1u << 3;
+const int kOkay = 0;
+const int kSlverr = 2;
+const int kTableTimeout = 1024;
+
+// Table request layout: data, index, table, bank, write from bit 0 upward
+const int kReqIndexLsb = kTableWords * 32;
+const int kReqTableLsb = kReqIndexLsb + 16;
+const int kReqBankBit = kReqTableLsb + 8;
+const int kReqWriteBit = kReqBankBit + 1;
+
+const uint64_t kWatchdogCycles = 2000000;
+
+uint32_t config_value() {
+  return uint32_t(kBuild.beat_bytes) | uint32_t(kBuild.lanes) << 8 | uint32_t(kBuild.small) << 16;
+}
+
+// Entry counts of the table list
+int spec_depth(int table) {
+  if (table == 0x01) return kBuild.addr_entries;
+  if (table == 0x02) return kBuild.port_ranges;
+  if (table == 0x03) return kBuild.header_classes;
+  if (table == 0x10) return 896;
+  if (table == 0x11) return kBuild.short_entries;
+  if (table >= 0x20 && table <= 0x2B) return kBuild.bloom_words();
+  if (table >= 0x30 && table <= 0x32) return kBuild.buckets;
+  if (table >= 0x34 && table <= 0x36) return kBuild.buckets * 4;
+  if (table >= 0x38 && table <= 0x3A) return kBuild.buckets;
+  if (table == 0x40) return kBuild.strings();
+  if (table == 0x41) return kBuild.rule_list_words;
+  if (table == 0x42) return kBuild.rules;
+  return 0;
+}
+
+template <std::size_t N>
+uint64_t get_bits(const VlWide<N>& wide, int lsb, int width) {
+  uint64_t value = 0;
+  for (int bit = 0; bit < width; ++bit) {
+    const int position = lsb + bit;
+    value |= uint64_t((wide[position / 32] >> (position % 32)) & 1) << bit;
+  }
+  return value;
+}
+
+struct Response {
+  int resp = -1;
+  uint32_t data = 0;
+  uint64_t cycle = 0;
+};
+
+struct TableRequest {
+  bool write;
+  int bank;
+  int table;
+  int index;
+  std::vector<uint32_t> data;
+  uint64_t cycle;
+};
+
+class Bench {
+ public:
+  explicit Bench(uint32_t seed) : rng_(seed) {
+    context_ = std::make_unique<VerilatedContext>();
+    top_ = std::make_unique<Vthr_control>(context_.get());
+  }
+
+  void check(bool ok, const std::string& what) {
+    ++checks_;
+    if (ok) return;
+    ++errors_;
+    if (errors_ <= 30) {
+      std::printf("  error at cycle %llu: %s\n", (unsigned long long)cycle_, what.c_str());
+    }
+  }
+  void expect(uint32_t got, uint32_t want, const std::string& what) {
+    char text[200];
+    std::snprintf(text, sizeof text, "%s: read 0x%08x, expected 0x%08x", what.c_str(), got, want);
+    check(got == want, text);
+  }
+  int errors() const { return errors_; }
+  int checks() const { return checks_; }
+
+  // Bench controls
+  int random(int low, int high) { return std::uniform_int_distribution<int>(low, high)(rng_); }
+  uint32_t random_word() { return uint32_t(rng_()); }
+  int ready_percent = 70;
+  int ack_delay_min = 1;
+  int ack_delay_max = 20;
+  bool ack_never = false;
+
+  void reset(int cycles);
+  void step();
+  void idle(int cycles) {
+    for (int count = 0; count < cycles; ++count) step();
+  }
+
+  // Register accesses
+  int issue_write(uint16_t addr, uint32_t data);
+  int issue_read(uint16_t addr);
+  void wait_done();
+  Response write(uint16_t addr, uint32_t data) {
+    const int id = issue_write(addr, data);
+    wait_done();
+    return writes_[id];
+  }
+  Response read(uint16_t addr) {
+    const int id = issue_read(addr);
+    wait_done();
+    return reads_[id];
+  }
+  const Response& write_response(int id) const { return writes_[id]; }
+  const Response& read_response(int id) const { return reads_[id]; }
+
+  // Packets entering and leaving
+  void start_packet() { start_now_ = true; }
+  void leave_packet(int bank) {
+    leave_now_ = true;
+    leave_bank_ = bank;
+  }
+  void axi_errors(bool read_error, bool write_error) {
+    read_error_now_ = read_error;
+    write_error_now_ = write_error;
+  }
+  int in_flight(int bank) const { return flight_[bank]; }
+
+  // Expected generation state
+  uint32_t gen_number = 0;
+  bool gen_valid = false;
+  bool pending() const { return swapped_ && flight_[old_bank_] > 0; }
+
+  std::vector<TableRequest> requests;
+  std::map<std::tuple<int, int, int>, std::vector<uint32_t>> table_store;
+  uint64_t last_ack_cycle = 0;
+  uint64_t cycle() const { return cycle_; }
+  Vthr_control* top() { return top_.get(); }
+
+  std::vector<uint32_t> stored_entry(int bank, int table, int index);
+
+ private:
+
+  std::mt19937 rng_;
+  std::unique_ptr<VerilatedContext> context_;
+  std::unique_ptr<Vthr_control> top_;
+  uint64_t cycle_ = 0;
+  int errors_ = 0;
+  int checks_ = 0;
+
+  // Master state
+  struct Pending {
+    bool write;
+    int id;
+    uint16_t addr;
+    uint32_t data;
+  };
+  std::deque<Pending> write_queue_;
+  std::deque<Pending> read_queue_;
+  std::vector<Response> writes_;
+  std::vector<Response> reads_;
+  bool aw_done_ = false;
+  bool w_done_ = false;
+  bool ar_done_ = false;
+  bool in_reset_ = false;
+  bool swap_in_flight_ = false;
+  bool gen_change_next_ = false;
+
+  // Responder state
+  bool ack_pending_ = false;
+  uint64_t ack_cycle_ = 0;
+  bool ack_read_ = false;
+  std::vector<uint32_t> ack_data_;
+
+  // Packet state
+  bool start_now_ = false;
+  bool leave_now_ = false;
+  int leave_bank_ = 0;
+  bool read_error_now_ = false;
+  bool write_error_now_ = false;
+  int flight_[2] = {0, 0};
+  bool swapped_ = false;
+  int old_bank_ = 0;
+};
+
+std::vector<uint32_t> Bench::stored_entry(int bank, int table, int index) {
+  const auto key = std::make_tuple(bank, table, index);
+  auto found = table_store.find(key);
+  if (found != table_store.end()) return found->second;
+  // Unwritten entries answer a pattern derived from their key
+  std::vector<uint32_t> words(kTableWords);
+  for (int word = 0; word < kTableWords; ++word) {
+    words[word] = uint32_t(bank * 0x01000193u ^ table * 0x9E3779B9u ^ index * 0x85EBCA6Bu ^
+                           word * 0xC2B2AE35u);
+  }
+  return words;
+}
+
+void Bench::reset(int cycles) {
+  in_reset_ = true;
+  top_->i_rst_n = 0;
+  write_queue_.clear();
+  read_queue_.clear();
+  aw_done_ = w_done_ = ar_done_ = false;
+  ack_pending_ = false;
+  swap_in_flight_ = false;
+  gen_change_next_ = false;
+  flight_[0] = flight_[1] = 0;
+  swapped_ = false;
+  gen_number = 0;
+  gen_valid = false;
+  for (int count = 0; count < cycles; ++count) step();
+  top_->i_rst_n = 1;
+  in_reset_ = false;
+}
+
+int Bench::issue_write(uint16_t addr, uint32_t data) {
+  writes_.push_back(Response{});
+  write_queue_.push_back(Pending{true, int(writes_.size()) - 1, addr, data});
+  return int(writes_.size()) - 1;
+}
+
+int Bench::issue_read(uint16_t addr) {
+  reads_.push_back(Response{});
+  read_queue_.push_back(Pending{false, int(reads_.size()) - 1, addr, 0});
+  return int(reads_.size()) - 1;
+}
+
+void Bench::wait_done() {
+  const uint64_t start = cycle_;
+  while (!write_queue_.empty() || !read_queue_.empty()) {
+    if (cycle_ - start > 4 * kTableTimeout) {
+      check(false, "watchdog: register access never answered");
+      write_queue_.clear();
+      read_queue_.clear();
+      return;
+    }
+    step();
+  }
+}
+
+void Bench::step() {
+  if (cycle_ > kWatchdogCycles) {
+    check(false, "watchdog: cycle limit");
+    std::printf("%d passed, %d failed\n", 0, 1);
+    std::exit(1);
+  }
+
+  // Drive the master channels
+  const bool writing = !write_queue_.empty();
+  const bool reading = !read_queue_.empty();
+  top_->i_s_axil_awvalid = writing && !aw_done_;
+  top_->i_s_axil_awaddr = writing ? write_queue_.front().addr : 0;
+  top_->i_s_axil_wvalid = writing && !w_done_;
+  top_->i_s_axil_wdata = writing ? write_queue_.front().data : 0;
+  top_->i_s_axil_wstrb = uint32_t(random(0, 15));
+  top_->i_s_axil_arvalid = reading && !ar_done_;
+  top_->i_s_axil_araddr = reading ? read_queue_.front().addr : 0;
+  top_->i_s_axil_bready = random(0, 99) < ready_percent;
+  top_->i_s_axil_rready = random(0, 99) < ready_percent;
+
+  // Answer a table request after its delay
+  const bool ack = ack_pending_ && cycle_ >= ack_cycle_;
+  top_->i_table_ack = ack;
+  for (int word = 0; word < kTableWords; ++word) {
+    top_->i_table_rdata[word] = ack ? ack_data_[word] : 0;
+  }
+
+  // Packets enter with the generation shown to them
+  top_->i_clk = 0;
+  top_->eval();
+  const uint64_t gen = top_->o_gen;
+  const int shown_bank = int(gen & 1);
+  top_->i_pkt_start_valid = start_now_;
+  top_->i_pkt_start_bank = shown_bank;
+  top_->i_pkt_leave_valid = leave_now_;
+  top_->i_pkt_leave_bank = leave_bank_;
+  top_->i_axi_read_error = read_error_now_;
+  top_->i_axi_write_error = write_error_now_;
+  top_->eval();
+
+  if (in_reset_) {
+    check(!top_->o_s_axil_awready && !top_->o_s_axil_wready && !top_->o_s_axil_arready &&
+              !top_->o_s_axil_bvalid && !top_->o_s_axil_rvalid && !top_->o_table_req_valid,
+          "ready or valid high during reset");
+  } else {
+    // Generation presented against the expected one
+    if (gen_change_next_) {
+      gen_change_next_ = false;
+      ++gen_number;
+      gen_valid = true;
+      swapped_ = true;
+      old_bank_ = int(!(gen_number & 1));
+    }
+    const uint64_t want_gen = uint64_t(gen_number) | uint64_t(gen_valid) << 32;
+    if (gen != want_gen) {
+      char text[120];
+      std::snprintf(text, sizeof text, "o_gen 0x%09llx, expected 0x%09llx",
+                    (unsigned long long)gen, (unsigned long long)want_gen);
+      check(false, text);
+    }
+  }
+
+  // Record a table request
+  if (top_->o_table_req_valid) {
+    TableRequest request;
+    request.write = get_bits(top_->o_table_req, kReqWriteBit, 1);
+    request.bank = int(get_bits(top_->o_table_req, kReqBankBit, 1));
+    request.table = int(get_bits(top_->o_table_req, kReqTableLsb, 8));
+    request.index = int(get_bits(top_->o_table_req, kReqIndexLsb, 16));
+    for (int word = 0; word < kTableWords; ++word) {
+      request.data.push_back(uint32_t(get_bits(top_->o_table_req, word * 32, 32)));
+    }
+    request.cycle = cycle_;
+    check(!ack_pending_, "table request while one is outstanding");
+    requests.push_back(request);
+    if (!ack_never) {
+      ack_pending_ = true;
+      ack_cycle_ = cycle_ + random(ack_delay_min, ack_delay_max);
+      ack_read_ = !request.write;
+      if (request.write) {
+        table_store[std::make_tuple(request.bank, request.table, request.index)] = request.data;
+        ack_data_.assign(kTableWords, 0);
+      } else {
+        ack_data_ = stored_entry(request.bank, request.table, request.index);
+      }
+    }
+  }
+  if (ack) {
+    ack_pending_ = false;
+    last_ack_cycle = cycle_;
+  }
+
+  // Observe the master handshakes
+  if (!in_reset_) {
+    if (top_->i_s_axil_awvalid && top_->o_s_axil_awready) aw_done_ = true;
+    if (top_->i_s_axil_wvalid && top_->o_s_axil_wready) w_done_ = true;
+    if (top_->i_s_axil_arvalid && top_->o_s_axil_arready) ar_done_ = true;
+    if (top_->o_s_axil_bvalid) {
+      check(writing && aw_done_ && w_done_, "write response with no write outstanding");
+      if (writing) {
+        const Pending& access = write_queue_.front();
+        // A swap takes effect in the cycle after its response is first issued
+        if (access.addr == kGenCtrl && (access.data & 1) && !swap_in_flight_ &&
+            top_->o_s_axil_bresp == kOkay) {
+          swap_in_flight_ = true;
+          gen_change_next_ = true;
+        }
+        if (top_->i_s_axil_bready) {
+          writes_[access.id].resp = top_->o_s_axil_bresp;
+          writes_[access.id].cycle = cycle_;
+          write_queue_.pop_front();
+          aw_done_ = w_done_ = false;
+          swap_in_flight_ = false;
+        }
+      }
+    }
+    if (top_->o_s_axil_rvalid) {
+      check(reading && ar_done_, "read response with no read outstanding");
+      if (reading && top_->i_s_axil_rready) {
+        const Pending& access = read_queue_.front();
+        reads_[access.id].resp = top_->o_s_axil_rresp;
+        reads_[access.id].data = top_->o_s_axil_rdata;
+        reads_[access.id].cycle = cycle_;
+        read_queue_.pop_front();
+        ar_done_ = false;
+      }
+    }
+  }
+
+  // Count packets per bank
+  if (!in_reset_) {
+    if (start_now_) ++flight_[shown_bank];
+    if (leave_now_) --flight_[leave_bank_];
+  }
+  start_now_ = leave_now_ = false;
+  read_error_now_ = write_error_now_ = false;
+
+  top_->i_clk = 1;
+  top_->eval();
+  ++cycle_;
+}
+
+// Register image the bench expects
+struct Image {
+  uint32_t ctrl = 0;
+  uint32_t ctx_base_lo = 0;
+  uint32_t ctx_base_hi = 0;
+  uint32_t table_sel = 0;
+  uint32_t table_index = 0;
+  uint32_t data[kTableWords] = {};
+};
+
+void compare_image(Bench& bench, const Image& image, const std::string& where) {
+  const struct {
+    uint16_t addr;
+    uint32_t value;
+  } fixed[] = {
+      {kId, kIdValue},
+      {kVersion, kVersionValue},
+      {kConfig, config_value()},
+      {kCtrl, image.ctrl},
+      {kCtxBaseLo, image.ctx_base_lo},
+      {kCtxBaseHi, image.ctx_base_hi},
+      {kTableSel, image.table_sel},
+      {kTableIndex, image.table_index},
+  };
+  for (const auto& entry : fixed) {
+    const Response response = bench.read(entry.addr);
+    char name[80];
+    std::snprintf(name, sizeof name, "%s, register 0x%03x", where.c_str(), entry.addr);
+    bench.check(response.resp == kOkay, std::string(name) + " answered an error");
+    bench.expect(response.data, entry.value, name);
+  }
+  for (int word = 0; word < kTableWords; ++word) {
+    const Response response = bench.read(uint16_t(kTableData + 4 * word));
+    bench.check(response.resp == kOkay, where + ", TABLE_DATA answered an error");
+    bench.expect(response.data, image.data[word], where + ", TABLE_DATA" + std::to_string(word));
+  }
+  Vthr_control* top = bench.top();
+  bench.check(top->o_inspect_en == (image.ctrl & 1), where + ", o_inspect_en");
+  bench.check(top->o_flow_en == ((image.ctrl >> 1) & 1), where + ", o_flow_en");
+  const uint64_t base = uint64_t(image.ctx_base_hi) << 32 | image.ctx_base_lo;
+  bench.check(top->o_ctx_base == base, where + ", o_ctx_base");
+}
+
+// Tests
+
+void test_reset_values(Bench& bench) {
+  Image image;
+  compare_image(bench, image, "reset");
+  const uint16_t zero_registers[] = {kGenStatus, kGenNumber, kErrStatus, kTableStatus};
+  for (uint16_t addr : zero_registers) {
+    const Response response = bench.read(addr);
+    bench.check(response.resp == kOkay, "reset read answered an error");
+    bench.expect(response.data, 0, "reset value of 0x" + std::to_string(addr));
+  }
+}
+
+void test_read_write(Bench& bench, Image& image) {
+  for (int round = 0; round < 20; ++round) {
+    const uint32_t ctrl = bench.random_word();
+    const uint32_t lo = bench.random_word();
+    const uint32_t hi = bench.random_word();
+    const uint32_t sel = bench.random_word();
+    const uint32_t index = bench.random_word();
+    bench.check(bench.write(kCtrl, ctrl).resp == kOkay, "CTRL write");
+    bench.check(bench.write(kCtxBaseLo, lo).resp == kOkay, "CTX_BASE_LO write");
+    bench.check(bench.write(kCtxBaseHi, hi).resp == kOkay, "CTX_BASE_HI write");
+    bench.check(bench.write(kTableSel, sel).resp == kOkay, "TABLE_SEL write");
+    bench.check(bench.write(kTableIndex, index).resp == kOkay, "TABLE_INDEX write");
+    image.ctrl = ctrl & 0x3;
+    image.ctx_base_lo = lo & ~0x7Fu;
+    image.ctx_base_hi = hi;
+    image.table_sel = sel & 0xFF;
+    image.table_index = index & 0xFFFF;
+    for (int word = 0; word < kTableWords; ++word) {
+      image.data[word] = bench.random_word();
+      bench.check(bench.write(uint16_t(kTableData + 4 * word), image.data[word]).resp == kOkay,
+                  "TABLE_DATA write");
+    }
+    compare_image(bench, image, "round " + std::to_string(round));
+  }
+}
+
+void test_access_types(Bench& bench, Image& image) {
+  const uint16_t read_only[] = {kId, kVersion, kConfig, kGenStatus, kGenNumber, kTableStatus};
+  for (uint16_t addr : read_only) {
+    bench.check(bench.write(addr, bench.random_word()).resp == kSlverr,
+                "write to read-only 0x" + std::to_string(addr));
+  }
+  const uint16_t write_only[] = {kGenCtrl, kTableCmd};
+  for (uint16_t addr : write_only) {
+    const Response response = bench.read(addr);
+    bench.check(response.resp == kSlverr, "read of write-only 0x" + std::to_string(addr));
+  }
+  const uint16_t unmapped[] = {0x00C, 0x014, 0x02C, 0x034, 0x03C, 0x050, 0x07C, 0x0C8, 0x0FC,
+                               0x1B8, 0x200, 0x8000, 0xFFFC, 0x011, 0x082, 0x0C7};
+  for (uint16_t addr : unmapped) {
+    bench.check(bench.write(addr, bench.random_word()).resp == kSlverr,
+                "write to unmapped 0x" + std::to_string(addr));
+    bench.check(bench.read(addr).resp == kSlverr, "read of unmapped 0x" + std::to_string(addr));
+  }
+  // Counter reads answer SLVERR until the counter block is added
+  for (uint16_t addr = kCounterFirst; addr <= kCounterLast; addr += 4) {
+    bench.check(bench.write(addr, bench.random_word()).resp == kSlverr, "write to counter");
+    bench.check(bench.read(addr).resp == kSlverr, "read of counter");
+  }
+  compare_image(bench, image, "after refused accesses");
+  bench.expect(bench.read(kErrStatus).data, 0, "ERR_STATUS after register errors");
+  bench.expect(bench.read(kGenNumber).data, 0, "GEN_NUMBER after refused writes");
+}
+
+void load_data(Bench& bench, Image& image) {
+  for (int word = 0; word < kTableWords; ++word) {
+    image.data[word] = bench.random_word();
+    bench.write(uint16_t(kTableData + 4 * word), image.data[word]);
+  }
+}
+
+// One command, checked against the request the responder saw
+void table_command(Bench& bench, Image& image, int table, int index, bool write_entry) {
+  bench.write(kTableSel, uint32_t(table));
+  bench.write(kTableIndex, uint32_t(index));
+  image.table_sel = uint32_t(table);
+  image.table_index = uint32_t(index);
+  if (write_entry) load_data(bench, image);
+  const size_t before = bench.requests.size();
+  const Response response = bench.write(kTableCmd, write_entry ? 1 : 2);
+  char where[80];
+  std::snprintf(where, sizeof where, "table 0x%02x index %d %s", table, index,
+                write_entry ? "write" : "read");
+  bench.check(response.resp == kOkay, std::string(where) + " answered an error");
+  bench.check(bench.requests.size() == before + 1, std::string(where) + " request count");
+  if (bench.requests.size() != before + 1) return;
+  const TableRequest& request = bench.requests.back();
+  const int shadow = int(!(bench.gen_number & 1));
+  bench.check(request.write == write_entry && request.table == table && request.index == index &&
+                  request.bank == shadow,
+              std::string(where) + " request fields");
+  bench.check(response.cycle > bench.last_ack_cycle && bench.last_ack_cycle >= request.cycle,
+              std::string(where) + " answered before the table");
+  if (write_entry) {
+    bool same = true;
+    for (int word = 0; word < kTableWords; ++word) same = same && request.data[word] == image.data[word];
+    bench.check(same, std::string(where) + " request data");
+  } else {
+    const std::vector<uint32_t> entry = bench.stored_entry(shadow, table, index);
+    for (int word = 0; word < kTableWords; ++word) {
+      const Response data = bench.read(uint16_t(kTableData + 4 * word));
+      bench.expect(data.data, entry[word], std::string(where) + " data word");
+      image.data[word] = data.data;
+    }
+  }
+  bench.expect(bench.read(kTableStatus).data, 0, std::string(where) + " TABLE_STATUS");
+}
+
+void refused_command(Bench& bench, int table, int index, uint32_t command, const std::string& why) {
+  bench.write(kErrStatus, 0xFFFFFFFF);
+  bench.write(kTableSel, uint32_t(table));
+  bench.write(kTableIndex, uint32_t(index));
+  const size_t before = bench.requests.size();
+  const Response response = bench.write(kTableCmd, command);
+  bench.check(response.resp == kSlverr, why + " not refused");
+  bench.idle(30);
+  bench.check(bench.requests.size() == before, why + " issued a request");
+  bench.expect(bench.read(kTableStatus).data, 1, why + " TABLE_STATUS");
+  bench.check(bench.read(kErrStatus).data & kErrTableCmd, why + " ERR_STATUS.TABLE_CMD");
+}
+
+void test_table_commands(Bench& bench, Image& image) {
+  const int tables[] = {0x01, 0x02, 0x03, 0x10, 0x11, 0x20, 0x25, 0x2B, 0x30, 0x32, 0x34,
+                        0x36, 0x38, 0x3A, 0x40, 0x41, 0x42};
+  for (int table : tables) {
+    const int depth = spec_depth(table);
+    const int last = depth - 1;
+    const int middle = bench.random(0, last);
+    table_command(bench, image, table, last, true);
+    table_command(bench, image, table, last, false);
+    table_command(bench, image, table, middle, false);
+    refused_command(bench, table, depth, 1, "index at depth of table " + std::to_string(table));
+    refused_command(bench, table, 0xFFFF, 2, "index 0xFFFF of table " + std::to_string(table));
+    table_command(bench, image, table, 0, true);
+  }
+  const int unknown[] = {0x00, 0x04, 0x0F, 0x12, 0x1F, 0x2C, 0x2F, 0x33, 0x37, 0x3B, 0x3F, 0x43, 0xFF};
+  for (int table : unknown) {
+    refused_command(bench, table, 0, 1, "unknown table " + std::to_string(table));
+  }
+  const uint32_t commands[] = {0, 3, 4, 0x101, 0xFFFFFFFF};
+  for (uint32_t command : commands) {
+    refused_command(bench, 0x01, 0, command, "command value " + std::to_string(command));
+  }
+  table_command(bench, image, 0x42, 5, false);
+  bench.write(kErrStatus, 0xFFFFFFFF);
+}
+
+void test_table_timeout(Bench& bench, Image& image) {
+  bench.ack_never = true;
+  bench.write(kTableSel, 0x40);
+  bench.write(kTableIndex, 3);
+  image.table_sel = 0x40;
+  image.table_index = 3;
+  const size_t before = bench.requests.size();
+  const Response response = bench.write(kTableCmd, 1);
+  bench.ack_never = false;
+  bench.check(response.resp == kSlverr, "time-out answered OKAY");
+  bench.check(bench.requests.size() == before + 1, "time-out command issued no request");
+  if (bench.requests.size() == before + 1) {
+    const uint64_t wait = response.cycle - bench.requests.back().cycle;
+    bench.check(wait >= kTableTimeout && wait <= kTableTimeout + 40,
+                "time-out after " + std::to_string(wait) + " cycles");
+  }
+  bench.check(bench.read(kErrStatus).data & kErrTableCmd, "time-out ERR_STATUS.TABLE_CMD");
+  bench.write(kErrStatus, 0xFFFFFFFF);
+  table_command(bench, image, 0x40, 3, false);
+}
+
+void test_ordering(Bench& bench, Image& image) {
+  // A write and a read waiting together
+  for (int round = 0; round < 10; ++round) {
+    const uint32_t value = bench.random_word() & 3;
+    const int write_id = bench.issue_write(kCtrl, value);
+    const int read_id = bench.issue_read(kCtrl);
+    bench.wait_done();
+    const Response& written = bench.write_response(write_id);
+    const Response& read = bench.read_response(read_id);
+    bench.check(written.cycle < read.cycle, "read answered before the waiting write");
+    bench.expect(read.data, value, "read after a waiting write");
+    image.ctrl = value;
+  }
+
+  // An access while a table command waits for its answer
+  bench.ack_delay_min = 150;
+  bench.ack_delay_max = 200;
+  bench.write(kTableSel, 0x03);
+  bench.write(kTableIndex, 1);
+  image.table_sel = 0x03;
+  image.table_index = 1;
+  const int command_id = bench.issue_write(kTableCmd, 1);
+  bench.idle(5);
+  const int read_id = bench.issue_read(kTableSel);
+  bench.wait_done();
+  bench.ack_delay_min = 1;
+  bench.ack_delay_max = 20;
+  bench.check(bench.write_response(command_id).resp == kOkay, "slow command answered an error");
+  bench.check(bench.read_response(read_id).cycle > bench.write_response(command_id).cycle,
+              "read answered while a table command was in progress");
+  bench.check(bench.write_response(command_id).cycle > bench.last_ack_cycle,
+              "slow command answered before the table");
+}
+
+void test_generations(Bench& bench, Image& image) {
+  // Packets of the current generation keep the first swap pending
+  for (int packet = 0; packet < 5; ++packet) {
+    bench.start_packet();
+    bench.step();
+  }
+  bench.check(bench.write(kGenCtrl, 1).resp == kOkay, "first swap refused");
+  bench.idle(4);
+  bench.expect(bench.read(kGenNumber).data, 1, "GEN_NUMBER after a swap");
+  bench.expect(bench.read(kGenStatus).data, kPending | kGenValid, "GEN_STATUS while pending");
+
+  // Refusals while pending
+  refused_command(bench, 0x01, 0, 1, "table command while pending");
+  bench.write(kErrStatus, 0xFFFFFFFF);
+  bench.check(bench.write(kGenCtrl, 1).resp == kSlverr, "second swap while pending");
+  bench.check(bench.read(kErrStatus).data & kErrSwap, "ERR_STATUS.SWAP");
+  bench.expect(bench.read(kGenNumber).data, 1, "GEN_NUMBER after a refused swap");
+  bench.check(bench.write(kGenCtrl, 0).resp == kOkay, "GEN_CTRL write of zero");
+  bench.expect(bench.read(kGenNumber).data, 1, "GEN_NUMBER after writing zero");
+
+  // New packets do not hold the old bank
+  for (int packet = 0; packet < 3; ++packet) {
+    bench.start_packet();
+    bench.step();
+  }
+  for (int packet = 0; packet < 2; ++packet) {
+    bench.leave_packet(1);
+    bench.step();
+  }
+  for (int packet = 0; packet < 4; ++packet) {
+    bench.leave_packet(0);
+    bench.step();
+  }
+  bench.idle(4);
+  bench.expect(bench.read(kGenStatus).data, kPending | kGenValid, "GEN_STATUS with one old packet");
+  bench.leave_packet(0);
+  bench.step();
+  bench.idle(4);
+  bench.expect(bench.read(kGenStatus).data, kGenValid, "GEN_STATUS after the old bank drained");
+  bench.write(kErrStatus, 0xFFFFFFFF);
+
+  // The shadow bank is now bank 0
+  table_command(bench, image, 0x11, 2, true);
+  table_command(bench, image, 0x11, 2, false);
+
+  // Packets that start while the swap is answered stay in the old bank
+  for (int round = 0; round < 6; ++round) {
+    const uint32_t number = bench.gen_number;
+    const int id = bench.issue_write(kGenCtrl, 1);
+    while (bench.write_response(id).resp < 0) {
+      bench.start_packet();
+      bench.step();
+      if (bench.cycle() > 1900000) break;
+    }
+    bench.idle(3);
+    bench.expect(bench.read(kGenNumber).data, number + 1, "GEN_NUMBER after swap round");
+    const int old_bank = int(number & 1);
+    const int new_bank = 1 - old_bank;
+    bench.check(bench.in_flight(old_bank) > 0, "no old packet around the swap");
+    bench.expect(bench.read(kGenStatus).data, kPending | kGenValid, "GEN_STATUS after swap round");
+    while (bench.in_flight(new_bank) > 0) {
+      bench.leave_packet(new_bank);
+      bench.step();
+    }
+    while (bench.in_flight(old_bank) > 1) {
+      bench.leave_packet(old_bank);
+      bench.step();
+    }
+    bench.idle(3);
+    bench.expect(bench.read(kGenStatus).data, kPending | kGenValid, "GEN_STATUS before the last old packet");
+    bench.leave_packet(old_bank);
+    bench.step();
+    bench.idle(3);
+    bench.expect(bench.read(kGenStatus).data, kGenValid, "GEN_STATUS after the last old packet");
+  }
+}
+
+void test_errors(Bench& bench) {
+  bench.write(kErrStatus, 0xFFFFFFFF);
+  bench.axi_errors(true, false);
+  bench.step();
+  bench.idle(2);
+  bench.expect(bench.read(kErrStatus).data, kErrAxiRead, "ERR_STATUS after a read error");
+  bench.axi_errors(false, true);
+  bench.step();
+  bench.write(kTableSel, 0x00);
+  bench.check(bench.write(kTableCmd, 1).resp == kSlverr, "unknown table command");
+  bench.expect(bench.read(kErrStatus).data, kErrAxiRead | kErrAxiWrite | kErrTableCmd,
+               "ERR_STATUS with three errors");
+  bench.check(bench.write(kErrStatus, kErrAxiRead | kErrTableCmd).resp == kOkay, "ERR_STATUS write");
+  bench.expect(bench.read(kErrStatus).data, kErrAxiWrite, "ERR_STATUS after clearing two bits");
+  bench.write(kErrStatus, 0);
+  bench.expect(bench.read(kErrStatus).data, kErrAxiWrite, "ERR_STATUS after writing zero");
+  bench.write(kErrStatus, 0xFFFFFFFF);
+  bench.expect(bench.read(kErrStatus).data, 0, "ERR_STATUS after clearing all");
+}
+
+void test_reset_in_access(Bench& bench, Image& image) {
+  bench.write(kCtrl, 3);
+  bench.write(kCtxBaseHi, 0x1234);
+  bench.write(kTableSel, 0x41);
+  bench.write(kTableIndex, 7);
+  bench.ack_delay_min = 400;
+  bench.ack_delay_max = 500;
+  bench.issue_write(kTableCmd, 1);
+  bench.idle(50);
+  bench.check(bench.requests.back().cycle + 60 > bench.cycle(), "slow command was not issued");
+  bench.ack_delay_min = 1;
+  bench.ack_delay_max = 20;
+  bench.reset(3);
+
+  // Ready in the first cycle after reset, with an access already waiting
+  const int read_id = bench.issue_read(kCtrl);
+  const int write_id = bench.issue_write(kCtxBaseLo, 0xFFFFFF80);
+  Vthr_control* top = bench.top();
+  top->i_clk = 0;
+  top->eval();
+  bench.check(top->o_s_axil_awready && top->o_s_axil_wready && top->o_s_axil_arready,
+              "register slave not ready after reset");
+  bench.wait_done();
+  bench.check(bench.read_response(read_id).resp == kOkay, "first read after reset");
+  bench.expect(bench.read_response(read_id).data, 0, "CTRL after reset");
+  bench.check(bench.write_response(write_id).resp == kOkay, "first write after reset");
+  image = Image();
+  image.ctx_base_lo = 0xFFFFFF80;
+  compare_image(bench, image, "after reset");
+  bench.expect(bench.read(kGenNumber).data, 0, "GEN_NUMBER after reset");
+  bench.expect(bench.read(kGenStatus).data, 0, "GEN_STATUS after reset");
+  bench.expect(bench.read(kTableStatus).data, 0, "TABLE_STATUS after reset");
+  table_command(bench, image, 0x41, 7, false);
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  Verilated::commandArgs(argc, argv);
+  uint32_t seed = 1;
+  for (int arg = 1; arg < argc; ++arg) {
+    const std::string text = argv[arg];
+    if (text.rfind("+seed=", 0) == 0) seed = uint32_t(std::stoul(text.substr(6)));
+  }
+  std::printf("thr_control testbench, %s build, seed %u\n", kBuild.small ? "small" : "large", seed);
+
+  Bench bench(seed);
+  Image image;
+  bench.reset(5);
+
+  const std::vector<std::pair<std::string, std::function<void()>>> tests = {
+      {"reset_values", [&] { test_reset_values(bench); }},
+      {"read_write", [&] { test_read_write(bench, image); }},
+      {"access_types", [&] { test_access_types(bench, image); }},
+      {"table_commands", [&] { test_table_commands(bench, image); }},
+      {"table_timeout", [&] { test_table_timeout(bench, image); }},
+      {"ordering", [&] { test_ordering(bench, image); }},
+      {"generations", [&] { test_generations(bench, image); }},
+      {"error_status", [&] { test_errors(bench); }},
+      {"reset_in_access", [&] { test_reset_in_access(bench, image); }},
+  };
+
+  int passed = 0;
+  int failed = 0;
+  for (const auto& test : tests) {
+    const int errors_before = bench.errors();
+    const int checks_before = bench.checks();
+    test.second();
+    const int errors = bench.errors() - errors_before;
+    const int checks = bench.checks() - checks_before;
+    std::printf("test %s: %d checks, %s\n", test.first.c_str(), checks,
+                errors == 0 && checks > 0 ? "passed" : "FAILED");
+    if (errors == 0 && checks > 0) {
+      ++passed;
+    } else {
+      ++failed;
+    }
+  }
+  std::printf("%d passed, %d failed\n", passed, failed);
+  return failed == 0 ? 0 : 1;
+}

@@ -1,0 +1,252 @@
+// Packet buffer and egress
+
+module thr_egress
+  import thr_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Frame copy from the parser
+    input  logic        i_frame_valid,
+    output logic        o_frame_ready,
+    input  frame_beat_t i_frame,
+
+    // Verdicts in packet order
+    input  logic     i_verdict_valid,
+    output logic     o_verdict_ready,
+    input  verdict_t i_verdict,
+
+    // Packet accounting
+    output logic o_credit_return,
+    output logic o_pkt_leave_valid,
+    output logic o_pkt_leave_bank,
+
+    // Egress stream
+    output logic                     o_m_axis_tvalid,
+    input  logic                     i_m_axis_tready,
+    output logic [       DATA_W-1:0] o_m_axis_tdata,
+    output logic [   BEAT_BYTES-1:0] o_m_axis_tkeep,
+    output logic                     o_m_axis_tlast,
+    output logic [EGRESS_USER_W-1:0] o_m_axis_tuser
+);
+
+  localparam int BEAT_COUNT_W = $clog2(PKT_BUF_BEATS + 1);
+  localparam int PKT_COUNT_W = $clog2(EGRESS_PKTS + 1);
+  localparam int VERDICT_W = $bits(verdict_t);
+  localparam int VERDICT_COUNT_W = $clog2(EGRESS_PKTS + 1);
+  localparam int BEAT_W = $bits(frame_beat_t);
+
+  // Egress word, packed as the stream ports
+  typedef struct packed {
+    logic [DATA_W-1:0]        data;
+    logic [BEAT_BYTES-1:0]    keep;
+    logic                     last;
+    logic [EGRESS_USER_W-1:0] user;
+  } egress_word_t;
+
+  localparam int EGRESS_WORD_W = $bits(egress_word_t);
+
+  logic                               frame_write;
+  logic                               frame_first;
+  frame_beat_t                        stored_beat;
+  logic                               buffer_ready;
+  logic         [   BEAT_COUNT_W-1:0] buffer_count;
+  logic                               beat_valid;
+  logic                               beat_ready;
+  frame_beat_t                        beat;
+  logic                               verdict_room;
+  logic                               verdict_valid;
+  logic                               verdict_take;
+  verdict_t                           verdict;
+  logic         [VERDICT_COUNT_W-1:0] verdict_count;
+  logic                               join_valid;
+  logic                               out_ready;
+  egress_word_t                       join_word;
+  logic                               out_valid;
+  egress_word_t                       out_word;
+  logic                               beat_sent;
+  logic                               pkt_sent;
+  /* verilator lint_off UNUSEDSIGNAL */
+  verdict_t                           sent_verdict;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  logic         [   BEAT_COUNT_W-1:0] beats_held_r;
+  logic         [   BEAT_COUNT_W-1:0] beats_held_nxt;
+  logic         [    PKT_COUNT_W-1:0] pkts_held_r;
+  logic         [    PKT_COUNT_W-1:0] pkts_held_nxt;
+  logic                               in_frame_r;
+
+  // Admit a beat while both limits allow
+  assign o_frame_ready = i_rst_n && beats_held_r != BEAT_COUNT_W'(PKT_BUF_BEATS)
+      && !(!in_frame_r && pkts_held_r == PKT_COUNT_W'(EGRESS_PKTS));
+  assign frame_write = i_frame_valid && o_frame_ready;
+  assign frame_first = frame_write && !in_frame_r;
+
+  // Clear the lanes a beat does not carry
+  always_comb begin
+    stored_beat = i_frame;
+    for (int lane = 0; lane < BEAT_BYTES; lane++) begin
+      if (!i_frame.keep[lane]) begin
+        stored_beat.data[lane*8+:8] = 8'h00;
+      end
+    end
+  end
+
+  // Packet buffer
+  thr_fifo #(
+      .DEPTH(PKT_BUF_BEATS),
+      .WIDTH(BEAT_W)
+  ) u_buffer (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(frame_write),
+      .o_ready(buffer_ready),
+      .i_data (stored_beat),
+      .o_valid(beat_valid),
+      .i_ready(beat_ready),
+      .o_data (beat),
+      .o_count(buffer_count)
+  );
+
+  // Verdict queue
+  thr_fifo #(
+      .DEPTH(EGRESS_PKTS),
+      .WIDTH(VERDICT_W)
+  ) u_verdicts (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_verdict_valid && i_rst_n),
+      .o_ready(verdict_room),
+      .i_data (i_verdict),
+      .o_valid(verdict_valid),
+      .i_ready(verdict_take),
+      .o_data (verdict),
+      .o_count(verdict_count)
+  );
+
+  assign o_verdict_ready = verdict_room && i_rst_n;
+  assign o_credit_return = i_verdict_valid && o_verdict_ready;
+
+  // Release beats only behind their verdict
+  assign join_valid = beat_valid && verdict_valid;
+  assign beat_ready = verdict_valid && out_ready;
+  assign verdict_take = beat_valid && beat.last && out_ready;
+
+  always_comb begin
+    join_word.data = beat.data;
+    join_word.keep = beat.keep;
+    join_word.last = beat.last;
+    join_word.user = {beat.last ? verdict : verdict_t'('0), beat.mac_error};
+  end
+
+  // Output register
+  thr_skid #(
+      .WIDTH(EGRESS_WORD_W)
+  ) u_out (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(join_valid),
+      .o_ready(out_ready),
+      .i_data (join_word),
+      .o_valid(out_valid),
+      .i_ready(i_m_axis_tready),
+      .o_data (out_word)
+  );
+
+  assign o_m_axis_tvalid = out_valid && i_rst_n;
+  assign o_m_axis_tdata = out_word.data;
+  assign o_m_axis_tkeep = out_word.keep;
+  assign o_m_axis_tlast = out_word.last;
+  assign o_m_axis_tuser = out_word.user;
+
+  // Report packets that leave
+  assign beat_sent = o_m_axis_tvalid && i_m_axis_tready;
+  assign pkt_sent = beat_sent && out_word.last;
+  assign sent_verdict = out_word.user[EGRESS_USER_W-1:1];
+  assign o_pkt_leave_valid = pkt_sent;
+  assign o_pkt_leave_bank = sent_verdict.gen_bit;
+
+  // Count beats and packets from write to egress
+  always_comb begin
+    beats_held_nxt = beats_held_r;
+    if (frame_write && !beat_sent) begin
+      beats_held_nxt = beats_held_r + 1'b1;
+    end else if (beat_sent && !frame_write) begin
+      beats_held_nxt = beats_held_r - 1'b1;
+    end
+
+    pkts_held_nxt = pkts_held_r;
+    if (frame_first && !pkt_sent) begin
+      pkts_held_nxt = pkts_held_r + 1'b1;
+    end else if (pkt_sent && !frame_first) begin
+      pkts_held_nxt = pkts_held_r - 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      beats_held_r <= '0;
+      pkts_held_r  <= '0;
+      in_frame_r   <= 1'b0;
+    end else begin
+      beats_held_r <= beats_held_nxt;
+      pkts_held_r  <= pkts_held_nxt;
+      if (frame_write) begin
+        in_frame_r <= !i_frame.last;
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  a_frame_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_frame_valid && !o_frame_ready |=> i_frame_valid && $stable(
+      i_frame
+  ));
+
+  a_verdict_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_verdict_valid && !o_verdict_ready |=> i_verdict_valid && $stable(
+      i_verdict
+  ));
+
+  a_buffer_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) frame_write |-> buffer_ready);
+
+  a_buffer_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) buffer_count <= beats_held_r);
+
+  a_beats_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    beats_held_r <= BEAT_COUNT_W'(PKT_BUF_BEATS));
+
+  a_pkts_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    pkts_held_r <= PKT_COUNT_W'(EGRESS_PKTS) && 32'(pkts_held_r) <= 32'(beats_held_r));
+
+  a_pkts_sent_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pkt_sent |-> pkts_held_r != '0);
+
+  // A verdict never arrives ahead of its packet's first beat
+  a_verdict_after_packet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(verdict_count) <= 32'(pkts_held_r));
+
+  a_verdict_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_verdict_valid |-> o_verdict_ready);
+
+  a_verdict_at_last :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    beat_valid && beat.last && beat_ready |-> verdict_valid && verdict_take);
+
+  a_egress_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_m_axis_tvalid && !i_m_axis_tready |=> o_m_axis_tvalid && $stable(
+      out_word
+  ));
+
+  a_user_between :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_m_axis_tvalid && !o_m_axis_tlast |-> o_m_axis_tuser[EGRESS_USER_W-1:1] == '0);
+`endif
+
+endmodule
