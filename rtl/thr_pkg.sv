@@ -249,8 +249,9 @@ package thr_pkg;
     logic [TAIL_BYTES*8-1:0] tail;
   } tail_rec_t;
 
-  // Tail write at packet end
+  // Entry release at packet end, with the new tail when the packet commits
   typedef struct packed {
+    logic                  write;
     logic [CACHE_ID_W-1:0] entry;
     tail_rec_t             tail;
   } tail_write_t;
