@@ -21,7 +21,13 @@ MACROS := $(wildcard syn/macros/*.sv)
 SIM_FLAGS := --binary --timing --assert --x-assign unique --x-initial unique \
 	--build-jobs 2 -Wno-fatal -Wno-lint -Wno-style
 
-.PHONY: lint elab test test-prim test-prim-build format mutants clean
+.PHONY: lint elab test test-prim test-prim-build format mutants model clean
+
+# Unit, model and top-level test recipes
+include $(sort $(wildcard dv/*/Makefile.inc))
+
+TESTS := test-prim test-model test-tables test-tshark test-parser test-classifier test-egress \
+	test-top
 
 lint:
 	@for build in $(BUILDS); do \
@@ -48,7 +54,15 @@ elab:
 	done
 	@echo "elab: done"
 
-test: test-prim
+test:
+	@passed=0; failed=0; \
+	for target in $(TESTS); do \
+	  echo "test: $$target"; \
+	  if $(MAKE) --no-print-directory $$target; then passed=$$((passed + 1)); \
+	  else echo "test: $$target failed"; failed=$$((failed + 1)); fi; \
+	done; \
+	echo "test: $$passed passed, $$failed failed"; \
+	[ $$failed -eq 0 ]
 
 test-prim-build:
 	@echo "test-prim: building from $(RTL_DIR)"
@@ -73,6 +87,20 @@ format:
 
 mutants:
 	dv/mutants/run.sh
+
+# Murphi models of the flow context protocol, outside CI
+MURPHI_BUILD := $(BUILD)/murphi
+MURPHI_MODELS := thr_flow_messages thr_flow_pipeline
+
+model:
+	@mkdir -p $(MURPHI_BUILD)
+	@for name in $(MURPHI_MODELS); do \
+	  echo "model: $$name"; \
+	  rumur --threads 2 dv/murphi/$$name.m -o $(MURPHI_BUILD)/$$name.c; \
+	  cc -O2 -mcx16 -o $(MURPHI_BUILD)/$$name $(MURPHI_BUILD)/$$name.c -lpthread; \
+	  timeout 300 $(MURPHI_BUILD)/$$name | tee $(MURPHI_BUILD)/$$name.log \
+	    || { echo "model: $$name failed or ran past five minutes"; exit 1; }; \
+	done
 
 clean:
 	rm -rf $(BUILD)
