@@ -424,4 +424,10 @@ module thr_top
       .o_m_axis_tuser   (o_m_axis_tuser)
   );
 
+`ifndef SYNTHESIS
+  a_payload_queue_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    payload_count <= ($bits(payload_count))'(PAYLOAD_Q_BEATS));
+`endif
+
 endmodule
