@@ -84,90 +84,91 @@ module thr_top
 );
 
   // Control outputs
-  logic                               inspect_en;
-  logic                               flow_en;
-  logic            [  CTX_ADDR_W-1:0] ctx_base;
-  gen_state_t                         gen_state;
-  logic                               table_req_valid;
-  table_req_t                         table_req;
-  logic                               table_ack;
-  logic            [TABLE_DATA_W-1:0] table_rdata;
+  logic                                            inspect_en;
+  logic                                            flow_en;
+  logic            [               CTX_ADDR_W-1:0] ctx_base;
+  gen_state_t                                      gen_state;
+  logic                                            table_req_valid;
+  table_req_t                                      table_req;
+  logic                                            table_ack;
+  logic            [             TABLE_DATA_W-1:0] table_rdata;
 
   // Table bus answers
-  logic                               classifier_table_ack;
-  logic            [TABLE_DATA_W-1:0] classifier_table_rdata;
-  logic                               matcher_table_ack;
-  logic            [TABLE_DATA_W-1:0] matcher_table_rdata;
-  logic                               verifier_table_ack;
-  logic            [TABLE_DATA_W-1:0] verifier_table_rdata;
-  logic                               correlator_table_ack;
-  logic            [TABLE_DATA_W-1:0] correlator_table_rdata;
+  logic                                            classifier_table_ack;
+  logic            [             TABLE_DATA_W-1:0] classifier_table_rdata;
+  logic                                            matcher_table_ack;
+  logic            [             TABLE_DATA_W-1:0] matcher_table_rdata;
+  logic                                            verifier_table_ack;
+  logic            [             TABLE_DATA_W-1:0] verifier_table_rdata;
+  logic                                            correlator_table_ack;
+  logic            [             TABLE_DATA_W-1:0] correlator_table_rdata;
 
   // Packet accounting
-  logic                               credit_return;
-  logic                               pkt_start_valid;
-  logic                               pkt_start_bank;
-  logic                               pkt_leave_valid;
-  logic                               pkt_leave_bank;
+  logic                                            credit_return;
+  logic                                            pkt_start_valid;
+  logic                                            pkt_start_bank;
+  logic                                            pkt_leave_valid;
+  logic                                            pkt_leave_bank;
 
   // Parser outputs
-  logic                               frame_valid;
-  logic                               frame_ready;
-  frame_beat_t                        frame;
-  logic                               parser_payload_valid;
-  logic                               parser_payload_ready;
-  payload_beat_t                      parser_payload;
-  logic                               class_header_valid;
-  logic                               class_header_ready;
-  logic                               flow_header_valid;
-  logic                               flow_header_ready;
-  header_rec_t                        header;
-  logic                               end_valid;
-  logic                               end_ready;
-  end_rec_t                           end_rec;
+  logic                                            frame_valid;
+  logic                                            frame_ready;
+  frame_beat_t                                     frame;
+  logic                                            parser_payload_valid;
+  logic                                            parser_payload_ready;
+  payload_beat_t                                   parser_payload;
+  logic                                            class_header_valid;
+  logic                                            class_header_ready;
+  logic                                            flow_header_valid;
+  logic                                            flow_header_ready;
+  header_rec_t                                     header;
+  logic                                            end_valid;
+  logic                                            end_ready;
+  end_rec_t                                        end_rec;
 
   // Payload queue output
-  logic                               payload_valid;
-  logic                               payload_ready;
-  payload_beat_t                      payload;
+  logic                                            payload_valid;
+  logic                                            payload_ready;
+  payload_beat_t                                   payload;
+  logic            [$clog2(PAYLOAD_Q_BEATS+1)-1:0] payload_count;
 
   // Classifier output
-  logic                               class_valid;
-  logic                               class_ready;
-  logic            [ HDR_CLASSES-1:0] class_vec;
+  logic                                            class_valid;
+  logic                                            class_ready;
+  logic            [              HDR_CLASSES-1:0] class_vec;
 
   // Flow manager outputs
-  logic                               desc_valid;
-  logic                               desc_ready;
-  flow_desc_t                         desc;
-  logic                               tail_read_valid;
-  logic                               tail_read_ready;
-  logic            [  CACHE_ID_W-1:0] tail_read_entry;
-  logic                               tail_rsp_valid;
-  tail_rec_t                          tail_rsp;
-  logic                               tail_write_valid;
-  logic                               tail_write_ready;
-  tail_write_t                        tail_write;
-  logic                               axi_read_error;
-  logic                               axi_write_error;
+  logic                                            desc_valid;
+  logic                                            desc_ready;
+  flow_desc_t                                      desc;
+  logic                                            tail_read_valid;
+  logic                                            tail_read_ready;
+  logic            [               CACHE_ID_W-1:0] tail_read_entry;
+  logic                                            tail_rsp_valid;
+  tail_rec_t                                       tail_rsp;
+  logic                                            tail_write_valid;
+  logic                                            tail_write_ready;
+  tail_write_t                                     tail_write;
+  logic                                            axi_read_error;
+  logic                                            axi_write_error;
 
   // Matcher outputs
-  logic                               short_valid;
-  logic                               short_ready;
-  short_beat_t                        short_beat;
-  logic                               cand_valid;
-  logic                               cand_ready;
-  candidate_beat_t                    cand_beat;
+  logic                                            short_valid;
+  logic                                            short_ready;
+  short_beat_t                                     short_beat;
+  logic                                            cand_valid;
+  logic                                            cand_ready;
+  candidate_beat_t                                 cand_beat;
 
   // Verifier output
-  logic                               verified_valid;
-  logic                               verified_ready;
-  verified_beat_t                     verified_beat;
+  logic                                            verified_valid;
+  logic                                            verified_ready;
+  verified_beat_t                                  verified_beat;
 
   // Correlator output
-  logic                               verdict_valid;
-  logic                               verdict_ready;
-  verdict_t                           verdict;
+  logic                                            verdict_valid;
+  logic                                            verdict_ready;
+  verdict_t                                        verdict;
 
   // Registers, table access and generations
   thr_control u_control (
@@ -256,7 +257,7 @@ module thr_top
       .o_valid(payload_valid),
       .i_ready(payload_ready),
       .o_data (payload),
-      .o_count()
+      .o_count(payload_count)
   );
 
   // Header classifier
@@ -426,8 +427,9 @@ module thr_top
 
 `ifndef SYNTHESIS
   a_payload_queue_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    payload_count <= ($bits(payload_count))'(PAYLOAD_Q_BEATS));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) payload_count <= ($bits(
+      payload_count
+  ))'(PAYLOAD_Q_BEATS));
 `endif
 
 endmodule
