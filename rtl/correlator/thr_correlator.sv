@@ -5,32 +5,32 @@
 module thr_correlator
   import thr_pkg::*;
 (
-    input  logic                    i_clk,
-    input  logic                    i_rst_n,
+    input logic i_clk,
+    input logic i_rst_n,
 
-    input  logic                    i_class_valid,
-    output logic                    o_class_ready,
-    input  logic [HDR_CLASSES-1:0]  i_class_vec,
-    input  logic                    i_short_valid,
-    output logic                    o_short_ready,
-    input  short_beat_t             i_short,
-    input  logic                    i_verified_valid,
-    output logic                    o_verified_ready,
-    input  verified_beat_t          i_verified,
+    input  logic                             i_class_valid,
+    output logic                             o_class_ready,
+    input  logic           [HDR_CLASSES-1:0] i_class_vec,
+    input  logic                             i_short_valid,
+    output logic                             o_short_ready,
+    input  short_beat_t                      i_short,
+    input  logic                             i_verified_valid,
+    output logic                             o_verified_ready,
+    input  verified_beat_t                   i_verified,
 
-    output logic                    o_verdict_valid,
-    input  logic                    i_verdict_ready,
-    output verdict_t                o_verdict,
+    output logic     o_verdict_valid,
+    input  logic     i_verdict_ready,
+    output verdict_t o_verdict,
 
-    output logic                    o_match_axis_tvalid,
-    input  logic                    i_match_axis_tready,
-    output logic [MATCH_W-1:0]      o_match_axis_tdata,
-    output logic                    o_match_axis_tlast,
+    output logic               o_match_axis_tvalid,
+    input  logic               i_match_axis_tready,
+    output logic [MATCH_W-1:0] o_match_axis_tdata,
+    output logic               o_match_axis_tlast,
 
-    input  logic                    i_table_req_valid,
-    input  table_req_t              i_table_req,
-    output logic                    o_table_ack,
-    output logic [TABLE_DATA_W-1:0] o_table_rdata
+    input  logic                          i_table_req_valid,
+    input  table_req_t                    i_table_req,
+    output logic                          o_table_ack,
+    output logic       [TABLE_DATA_W-1:0] o_table_rdata
 );
 
   logic     verdict_in_ready;
@@ -41,8 +41,8 @@ module thr_correlator
   // Close a packet when all three inputs are in
   assign close = i_class_valid && i_short_valid && i_short.is_end && i_verified_valid
               && i_verified.is_end && verdict_in_ready;
-  assign o_class_ready    = close;
-  assign o_short_ready    = close;
+  assign o_class_ready = close;
+  assign o_short_ready = close;
   assign o_verified_ready = close;
 
   // Build the verdict from the packet flags
@@ -64,14 +64,14 @@ module thr_correlator
   thr_skid #(
       .WIDTH($bits(verdict_t))
   ) u_verdict_skid (
-      .i_clk   (i_clk),
-      .i_rst_n (i_rst_n),
-      .i_valid (close),
-      .o_ready (verdict_in_ready),
-      .i_data  (verdict_in),
-      .o_valid (o_verdict_valid),
-      .i_ready (i_verdict_ready),
-      .o_data  (o_verdict)
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(close),
+      .o_ready(verdict_in_ready),
+      .i_data (verdict_in),
+      .o_valid(o_verdict_valid),
+      .i_ready(i_verdict_ready),
+      .o_data (o_verdict)
   );
 
   // Match stream stays idle
@@ -99,12 +99,15 @@ module thr_correlator
                            i_verified.valid, i_verified.events, i_verified.pkt_num,
                            i_match_axis_tready, i_table_req};
 
+`ifndef SYNTHESIS
   // The three inputs describe one packet
-  a_markers_in_step : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_markers_in_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
       close |-> (i_short.pkt_end.pkt_num == i_verified.pkt_num));
-  a_short_ends_only : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_short_valid |-> i_short.is_end);
-  a_verified_ends_only : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_verified_valid |-> i_verified.is_end);
+  a_short_ends_only :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_short_valid |-> i_short.is_end);
+  a_verified_ends_only :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_verified_valid |-> i_verified.is_end);
+`endif
 
 endmodule

@@ -125,10 +125,12 @@ module thr_flow
                            i_m_axi_bresp, i_m_axi_arready, i_m_axi_rvalid, i_m_axi_rid,
                            i_m_axi_rdata, i_m_axi_rresp, i_m_axi_rlast};
 
+`ifndef SYNTHESIS
   // No memory traffic can answer a request never made
   a_no_read_response :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_m_axi_rvalid);
   a_no_write_response :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_m_axi_bvalid);
+`endif
 
 endmodule

@@ -5,20 +5,20 @@
 module thr_verifier
   import thr_pkg::*;
 (
-    input  logic                    i_clk,
-    input  logic                    i_rst_n,
+    input logic i_clk,
+    input logic i_rst_n,
 
-    input  logic                    i_cand_valid,
-    output logic                    o_cand_ready,
-    input  candidate_beat_t         i_cand,
-    output logic                    o_verified_valid,
-    input  logic                    i_verified_ready,
-    output verified_beat_t          o_verified,
+    input  logic            i_cand_valid,
+    output logic            o_cand_ready,
+    input  candidate_beat_t i_cand,
+    output logic            o_verified_valid,
+    input  logic            i_verified_ready,
+    output verified_beat_t  o_verified,
 
-    input  logic                    i_table_req_valid,
-    input  table_req_t              i_table_req,
-    output logic                    o_table_ack,
-    output logic [TABLE_DATA_W-1:0] o_table_rdata
+    input  logic                          i_table_req_valid,
+    input  table_req_t                    i_table_req,
+    output logic                          o_table_ack,
+    output logic       [TABLE_DATA_W-1:0] o_table_rdata
 );
 
   verified_beat_t marker;
@@ -35,14 +35,14 @@ module thr_verifier
   thr_skid #(
       .WIDTH($bits(verified_beat_t))
   ) u_marker_skid (
-      .i_clk   (i_clk),
-      .i_rst_n (i_rst_n),
-      .i_valid (i_cand_valid),
-      .o_ready (o_cand_ready),
-      .i_data  (marker),
-      .o_valid (o_verified_valid),
-      .i_ready (i_verified_ready),
-      .o_data  (o_verified)
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_cand_valid),
+      .o_ready(o_cand_ready),
+      .i_data (marker),
+      .o_valid(o_verified_valid),
+      .i_ready(i_verified_ready),
+      .o_data (o_verified)
   );
 
   // Acknowledge commands for the verifier tables, which are not stored yet
@@ -68,8 +68,11 @@ module thr_verifier
   logic unused_inputs;
   assign unused_inputs = ^{i_cand.valid, i_cand.candidates, i_table_req};
 
+`ifndef SYNTHESIS
   // Only end markers arrive
-  a_end_markers_only : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_end_markers_only :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_cand_valid |-> (i_cand.is_end && i_cand.valid == '0));
+`endif
 
 endmodule
