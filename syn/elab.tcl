@@ -16,6 +16,8 @@ if {[llength $tops] == 1} {
 yosys proc
 yosys select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr
 
-# Report loops, undriven and multiply driven nets
+# Report loops, undriven and multiply driven nets. Unused wires are removed first,
+# because check is slow on the full netlist and an unused wire drives nothing.
+yosys opt_clean
 yosys check -assert
 yosys stat
