@@ -33,10 +33,12 @@ Every cache entry is in one of four states.
      - Holds the context of its index, clean or dirty
      - Eviction by the clock hand when no packet pins it
 
-Lookup pins the entry for every packet that hits or misses on it. A packet
-keeps its pin until it leaves the window matcher, after its tail write has
-landed, because an entry can otherwise be evicted with a context or tail
-write still on its way. The clock hand picks the victim among entries with no
+Lookup pins the entry for every packet that hits or misses on it. At the end
+of every packet that uses a context, the window matcher releases the entry
+with one transfer on the tail write channel. A ``write`` bit in the transfer
+tells whether it also stores the packet's tail. The pin is held until this
+transfer lands, because an entry can otherwise be evicted with a context or
+tail write still on its way. The clock hand picks the victim among entries with no
 pin. An entry in Wait write-back or Fill always has a pin.
 
 Every index is held by at most one entry. The context-index CAM takes two
@@ -59,8 +61,8 @@ use one AWID, so they complete in order. A buffer entry is held until its
 BRESP arrives, because it is the only record that a write of its index is in
 flight. A dirty victim waits while the buffer is full.
 
-Read after write on one index
------------------------------
+Same-index read after write
+---------------------------
 
 A miss on an index whose write-back has not yet been acknowledged does not
 read memory. The entry goes to Wait write-back and issues its AR only after
@@ -100,12 +102,15 @@ Tail forwarding
 ---------------
 
 A packet that carries starts from the tail of the last packet of its cache
-entry that advanced. The matcher keeps the tail writes of the packets inside
-it, tagged by cache entry, and forwards the youngest write with the same
-entry at restore. A tail write that lands in the array in the same cycle is
-still forwarded, because the array read of that cycle returns the old value.
-A packet writes its tail only if its row advances and its last payload beat
-shows no MAC error or truncation, which is the same decision as its commit.
+entry that advanced. The matcher keeps the release transfers of the packets
+inside it, tagged by cache entry, and at restore forwards the youngest one
+with the same entry and ``write`` set. This must search every packet ahead,
+not only the one directly ahead, because a packet of another flow can sit
+between two packets of one flow. A release that lands in the array in the
+same cycle is still forwarded, because the array read of that cycle returns
+the old value. The ``write`` bit is set only if the packet's row advances and
+its last payload beat shows no MAC error or truncation, which is the same
+decision as its commit.
 
 Errors and reset
 ----------------
@@ -142,11 +147,22 @@ liveness check covers every state without using the reset to escape.
 
 ``dv/murphi/thr_flow_pipeline.m`` runs the pipeline cycle by cycle: two
 lookup cycles, the resolve queue, the commit stage, the array write, the
-matcher queue, the matcher front and one matcher stage before the tail
-write lands. A reference updated in packet order at each commit gives the
-row every packet must get and the tail every carrying packet must restore.
-It also checks pins, ownership of each index, that packets never pass each
-other, and that from every state all packets can leave.
+matcher queue, the matcher front and one matcher stage before the release
+lands. A reference updated in packet order at each commit gives the row
+every packet must get at resolve and the tail every carrying packet must
+restore. An evicted entry must hold the reference context and tail, and a
+fill reads the reference. It also checks pins, ownership of each index, that
+packets never pass each other, and that from every state all packets can
+leave.
+
+The pipeline model is cut to the smallest case in which requests collide.
+Three indexes share two entries, and the cache starts full with two dirty
+indexes, so the first packet of the third index evicts. A run is three
+packets, all of which can be in flight together (flow F, flow G, flow F back
+to back, with the eviction), and then the model starts again. A header record
+can carry its end record with it, so the packets of a short flow can follow
+each other through the two lookup cycles. Packet numbers run from 0 to 2,
+and a tail is the number of the packet that wrote it.
 
 .. list-table::
    :header-rows: 1
@@ -158,16 +174,18 @@ other, and that from every state all packets can leave.
        than one write-back buffer entry, W beats (AW and its four W beats are
        one step), AXI handshakes below the message level
    * - Pipeline
-     - Memory ordering (memory is coherent and a fill reads it when it
-       completes, as the messages model shows it is), reset, matcher stalls
-       from a full candidate queue (a packet still held at the matcher front
-       until its end record gives the same delays), RST, FIN, SYN with
-       payload, more than one matcher stage, the tail hit vector (one tail
-       value stands for tail bytes and vector)
+     - Memory ordering and read errors (the messages model covers both, and
+       a fill reads the reference when it completes), the read error mark in
+       the resolve bypass, reset, read slots, a stalled write-back, matcher
+       stalls from a full candidate queue, RST, FIN, key collisions on one
+       index, payloads other than 1 byte, SYN with payload, more than one
+       matcher stage, the tail hit vector (one tail value stands for tail
+       bytes and vector), more than three packets in a run
 
-Sequence numbers are taken modulo 4 and payload lengths are 0 or 2 bytes, so
-every row of the sequence table is reachable. A tail is the number, modulo 4,
-of the packet that wrote it, and at most three packets are in flight.
+Sequence numbers are taken modulo 2, so the rows for a gap, an overlap and an
+empty segment before next cannot be reached. For the pipeline they act as the
+new-flow and retransmission rows do, since only whether a row advances and
+whether it carries reaches the later stages.
 
 Results
 -------
@@ -186,22 +204,29 @@ Results
      - 6 s
      - no error, every cover point reached, liveness proved
    * - Pipeline
-     - more than 5,650,000 explored
-     - more than 5,400,000
-     - stopped at 280 s
-     - no error in the part explored, not complete
+     - 375,136
+     - 1,130,438
+     - 178 s
+     - no error, every cover point reached, liveness proved
 
-The pipeline model does not yet finish within five minutes at the size given
-above, even with two packets in flight. It must be cut further before its
-result counts as a proof, and until then it is a search for counterexamples
-only.
+Both runs use two threads. Most of the pipeline time goes into the liveness
+proof.
 
 Counterexamples
 ---------------
 
-The committed models found no counterexample in the rules on this page. The
-faults below were planted in scratch copies of the messages model to show
-that its checks can fail, and every one was caught.
+Run without the lookup bypass, the pipeline model fails, so the plan needs
+that rule. Entries 0 and 1 hold indexes 0 and 1. Packet A of index 0 hits
+and pins entry 0. A short packet B of index 2 misses, and packet C of index 1
+follows it directly. In the cycle that B's second lookup cycle evicts entry 1
+for index 2, C's compare still sees index 1 in entry 1 and hits it, so C pins
+an entry that now holds index 2 (assertion "lookup hit on an entry of
+another index"). The fix is the rule in Cache entries: the second cycle
+forwards its allocation to the first.
+
+The committed models found no other counterexample. The faults below were
+planted in scratch copies of the models to show that their checks can fail,
+and every one was caught.
 
 .. list-table::
    :header-rows: 1
@@ -212,7 +237,7 @@ that its checks can fail, and every one was caught.
    * - A miss reads memory while its index has a write-back outstanding
      - An index is evicted dirty, looked up again and read before the write
        lands
-     - Read after write on one index
+     - Same-index read after write
    * - The clock hand ignores pins
      - A packet pins the only unpinned entry and the next miss evicts it
      - Pins
@@ -226,6 +251,22 @@ that its checks can fail, and every one was caught.
    * - The write-back buffer is freed when the write is sent
      - A BRESP arrives with no write-back outstanding
      - Write-back
+   * - Resolve does not bypass the commit of the same cycle
+     - Two packets of one flow back to back, the second resolves in the
+       cycle the first commits and gets a stale row
+     - Resolve, bypass and commit
+   * - Resolve does not bypass the array write in flight
+     - The second packet resolves one cycle after the first commits and
+       reads the array before the write lands
+     - Resolve, bypass and commit
+   * - The matcher forwards only from the packet directly ahead
+     - F, G, F, where F's release lands in the cycle the second F restores
+       and G sits between them
+     - Tail forwarding
+   * - The tail is written despite a MAC error
+     - A packet of F advances but ends with a MAC error, and the next packet
+       of F, in order against the old context, restores the bad packet's tail
+     - Tail forwarding
 
 Directed tests
 --------------
@@ -236,9 +277,10 @@ model returning reads out of order:
 * A flow evicted dirty and looked up again before the BRESP of its write-back,
   with the write response delayed past the read latency. The packet must see
   the context its predecessor committed.
-* Two packets of different indexes one cycle apart in the two lookup cycles,
-  where the first allocates the entry that the second hit, and a variant
-  where both have the same index and both miss.
+* A full cache, a hit that pins one entry, then a short packet that misses
+  and evicts the other entry while a packet of the evicted index is in the
+  first lookup cycle right behind it. The second packet must miss. A variant
+  has both packets on the same index, and both must end on one entry.
 * Reads on every read slot returning in reverse order with interleaved beats,
   and an error response on the first, a middle and the last beat.
 * A read error followed by a packet that commits and a packet right behind
@@ -250,7 +292,7 @@ model returning reads out of order:
 * Back-to-back segments of one flow on a hit and behind an outstanding fill,
   so that resolve depends on the commit of the same cycle and on the array
   write in flight.
-* Flow F, flow G, flow F back to back with 64-byte segments, where F's first
-  tail write lands in the cycle F's second packet restores.
+* Flow F, flow G, flow F back to back with 64-byte segments, where the
+  release of F's first packet lands in the cycle F's second packet restores.
 * A carried segment after a MAC-error segment and after a truncated segment
   of the same flow, and after a keep-alive and a repeated FIN.

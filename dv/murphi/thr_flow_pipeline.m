@@ -2,22 +2,16 @@
 
 const
   ENTRIES : 2;
-  INDEXES : 2;
-  FLOWS : 3;
+  INDEXES : 3;
   PKTS : 3;
-  SEQ : 4;
-  NUMS : 4;
+  SEQ : 2;
+  NUMS : PKTS;
   MATCH_STAGES : 1;
-  HEADER_KINDS : 3;
-  SOURCE_CHOICES : 3 + FLOWS * SEQ * HEADER_KINDS;
-  FILL_CHOICES : 9;
+  FILL_CHOICES : 4;
 
 type
-  flow_t : 0..FLOWS-1;
-  index_t : 0..INDEXES-1;
-  key_t : 0..1;
+  index_t : scalarset(INDEXES);
   seq_t : 0..SEQ-1;
-  len_t : 0..2;
   num_t : 0..NUMS-1;
   tail_t : 0..NUMS;
   entry_id : 0..ENTRIES-1;
@@ -25,35 +19,35 @@ type
   count_t : 0..PKTS;
   stage_t : 1..MATCH_STAGES;
 
-  kind_e : enum { K_PLAIN, K_SYN, K_RST };
+  source_e : enum { S_IDLE, S_HEADER, S_END };
   fm_e : enum { FM_LOOKUP1, FM_LOOKUP2, FM_RESOLVE, FM_COMMIT, FM_DONE };
   mt_e : enum { MT_NONE, MT_QUEUE, MT_FRONT, MT_PIPE };
-  row_e : enum { ROW_READ_ERROR, ROW_NEW, ROW_RST, ROW_IN_ORDER, ROW_GAP,
-                 ROW_EMPTY_OLD, ROW_RETRANSMIT, ROW_OVERLAP };
-  ctx_state_e : enum { C_NONE, C_VALID, C_ERROR };
+  row_e : enum { ROW_NEW, ROW_IN_ORDER, ROW_GAP, ROW_EMPTY_OLD, ROW_RETRANSMIT,
+                 ROW_OVERLAP };
   entry_state_e : enum { E_FREE, E_FILL, E_VALID };
 
   ctx_t : record
-    state : ctx_state_e;
-    key : key_t;
+    valid : boolean;
     next : seq_t;
   end;
 
+  -- Header fields live until resolve, the row until the matcher front
   packet_t : record
-    flow : flow_t;
+    index : index_t;
     seq : seq_t;
-    len : len_t;
-    kind : kind_e;
+    syn : boolean;
     ended : boolean;
     bad_end : boolean;
     fm : fm_e;
     hit : boolean;
     entry : entry_id;
-    row : row_e;
+    advance : boolean;
+    carry : boolean;
+    next_after : seq_t;
+    expect_tail : tail_t;
     mt : mt_e;
     stage : stage_t;
     write_tail : boolean;
-    expect_tail : tail_t;
   end;
 
   entry_t : record
@@ -73,7 +67,7 @@ var
   -- packets in flight, oldest first
   pkts : array [pkt_id] of packet_t;
   count : count_t;
-  next_num : num_t;
+  sent : count_t;
 
   -- cache
   entries : array [entry_id] of entry_t;
@@ -82,43 +76,24 @@ var
   tail_array : array [entry_id] of tail_t;
   ctx_write : write_t;
 
-  -- context memory
-  mem_ctx : array [index_t] of ctx_t;
-  mem_tail : array [index_t] of tail_t;
-
-  -- reference state, updated in packet order at each end record
+  -- Reference state, updated in packet order at each end record. Memory
+  -- holds the reference of an index while mem_current is set. A tail of
+  -- NUMS is older than every packet in flight.
   ref_ctx : array [index_t] of ctx_t;
   ref_tail : array [index_t] of tail_t;
-  ref_error : array [index_t] of boolean;
+  mem_current : array [index_t] of boolean;
 
--- Flow table, two keys share index 0
-function flow_index(f : flow_t) : index_t;
-begin
-  if f <= 1 then
-    return 0;
-  endif;
-  return f - 1;
-end;
-
-function flow_key(f : flow_t) : key_t;
-begin
-  if f = 1 then
-    return 1;
-  endif;
-  return 0;
-end;
-
+-- Packets are numbered in arrival order
 function num_of(p : pkt_id) : num_t;
 begin
-  return (next_num + 2 * NUMS - count + p) % NUMS;
+  return sent - count + p;
 end;
 
 function no_ctx() : ctx_t;
 var
   c : ctx_t;
 begin
-  c.state := C_NONE;
-  undefine c.key;
+  c.valid := false;
   undefine c.next;
   return c;
 end;
@@ -129,25 +104,22 @@ begin
   return (a + SEQ - b) % SEQ >= 1 & (a + SEQ - b) % SEQ < SEQ / 2;
 end;
 
+-- A SYN carries no payload, any other segment one byte
+function seg_len(p : packet_t) : 0..1;
+begin
+  return (p.syn ? 0 : 1);
+end;
+
 function seg_end(p : packet_t) : seq_t;
 begin
-  return (p.seq + p.len) % SEQ;
+  return (p.seq + seg_len(p)) % SEQ;
 end;
 
 -- Sequence table, first match decides
 function classify(c : ctx_t; p : packet_t) : row_e;
 begin
-  if c.state = C_ERROR then
-    return ROW_READ_ERROR;
-  endif;
-  if c.state = C_NONE then
+  if !c.valid | p.syn then
     return ROW_NEW;
-  endif;
-  if c.key != flow_key(p.flow) | p.kind = K_SYN then
-    return ROW_NEW;
-  endif;
-  if p.kind = K_RST then
-    return ROW_RST;
   endif;
   if p.seq = c.next then
     return ROW_IN_ORDER;
@@ -155,7 +127,7 @@ begin
   if ahead(p.seq, c.next) then
     return ROW_GAP;
   endif;
-  if p.len = 0 then
+  if seg_len(p) = 0 then
     return ROW_EMPTY_OLD;
   endif;
   if !ahead(seg_end(p), c.next) then
@@ -169,34 +141,20 @@ begin
   return r != ROW_EMPTY_OLD & r != ROW_RETRANSMIT;
 end;
 
-function carries(r : row_e) : boolean;
-begin
-  return r = ROW_IN_ORDER;
-end;
-
 -- Context after a committed packet
 function applied(r : row_e; p : packet_t) : ctx_t;
 var
   c : ctx_t;
 begin
-  if r = ROW_RST then
-    return no_ctx();
-  endif;
-  c.state := C_VALID;
-  c.key := flow_key(p.flow);
+  c.valid := true;
   c.next := seg_end(p);
-  if r = ROW_READ_ERROR | r = ROW_NEW then
-    c.next := (c.next + (p.kind = K_SYN ? 1 : 0)) % SEQ;
+  if r = ROW_NEW & p.syn then
+    c.next := (c.next + 1) % SEQ;
   endif;
   return c;
 end;
 
 -- Idle fields
-procedure clear_packet(var p : packet_t);
-begin
-  undefine p;
-end;
-
 procedure clear_entry(e : entry_id);
 begin
   entries[e].state := E_FREE;
@@ -226,43 +184,54 @@ begin
   return false;
 end;
 
-function matcher_busy() : boolean;
+-- The youngest packet still waits for its end record
+function open_packet() : boolean;
+begin
+  if count = 0 then
+    return false;
+  endif;
+  if pkts[count - 1].mt = MT_PIPE then
+    return false;
+  endif;
+  return !pkts[count - 1].ended;
+end;
+
+function fills_entry(code : 0..FILL_CHOICES-1; e : entry_id) : boolean;
+begin
+  return (code / (e = 0 ? 1 : 2)) % 2 = 1;
+end;
+
+-- The first lookup cycle frees up in this cycle unless the second one stalls
+function lookup1_frees() : boolean;
 begin
   for p : pkt_id do
     if p < count then
-      if pkts[p].mt = MT_FRONT | pkts[p].mt = MT_PIPE then
-        return true;
+      if pkts[p].fm = FM_LOOKUP2 & !pkts[p].hit then
+        return exists e : entry_id do entries[e].pins = 0 endexists;
       endif;
     endif;
   endfor;
-  return false;
-end;
-
-function fill_choice(code : 0..FILL_CHOICES-1; e : entry_id) : 0..2;
-begin
-  return (e = 0 ? code % 3 : code / 3);
+  return true;
 end;
 
 -- Only choices that change something, so no rule duplicates another
-function useful(source : 0..SOURCE_CHOICES-1; fills : 0..FILL_CHOICES-1) : boolean;
+function useful(source : source_e; fills : 0..FILL_CHOICES-1) : boolean;
 begin
   for e : entry_id do
-    if fill_choice(fills, e) != 0 & entries[e].state != E_FILL then
+    if fills_entry(fills, e) & entries[e].state != E_FILL then
       return false;
     endif;
   endfor;
-  if source = 1 | source = 2 then
-    return count > 0 & !pkts[count - 1].ended;
-  endif;
-  if source >= 3 then
-    return count < PKTS & (count = 0 | pkts[count - 1].ended) & !stage_busy(FM_LOOKUP1);
-  endif;
-  return true;
+  switch source
+  case S_END: return open_packet();
+  case S_HEADER: return sent < PKTS & !open_packet() & lookup1_frees();
+  else return count > 0;
+  endswitch;
 end;
 
 -- One clock cycle. Reads see the registers and arrays as they were at the
 -- start of the cycle, as a registered pipeline with 1r1w arrays would.
-procedure cycle(source : 0..SOURCE_CHOICES-1; fills : 0..FILL_CHOICES-1);
+procedure cycle(source : source_e; header : packet_t; bad : boolean; fills : 0..FILL_CHOICES-1);
 var
   old_entries : array [entry_id] of entry_t;
   old_ctx : array [entry_id] of ctx_t;
@@ -279,13 +248,11 @@ var
   alloc_entry : entry_id;
   alloc_index : index_t;
   base : ctx_t;
+  row : row_e;
   got : tail_t;
-  want : tail_t;
   e : entry_id;
   i : index_t;
   v : entry_id;
-  code : 0..SOURCE_CHOICES;
-  variant : 0..HEADER_KINDS-1;
 begin
   old_entries := entries;
   old_ctx := ctx_array;
@@ -303,23 +270,16 @@ begin
 
   -- Complete fills, any order
   for f : entry_id do
-    if fill_choice(fills, f) != 0 then
+    if fills_entry(fills, f) then
       i := entries[f].index;
+      assert mem_current[i] "fill reads a stale context";
       entries[f].state := E_VALID;
-      if fill_choice(fills, f) = 1 then
-        ctx_array[f] := mem_ctx[i];
-        tail_array[f] := mem_tail[i];
-        ref_error[i] := false;
-      else
-        ctx_array[f] := no_ctx();
-        ctx_array[f].state := C_ERROR;
-        tail_array[f] := NUMS;
-        ref_error[i] := true;
-      endif;
+      ctx_array[f] := ref_ctx[i];
+      tail_array[f] := ref_tail[i];
     endif;
   endfor;
 
-  -- Advance the matcher pipe and land the oldest tail write
+  -- Land the oldest release, with its tail when the write bit is set
   for p : pkt_id do
     if p < count then
       if pkts[p].mt = MT_PIPE then
@@ -340,13 +300,16 @@ begin
     endif;
   endfor;
 
-  -- Finish the front packet at its last beat
+  -- Send the release of the front packet at its last beat
   for p : pkt_id do
     if p < count then
       if pkts[p].mt = MT_FRONT & pkts[p].ended then
-        pkts[p].write_tail := advances(pkts[p].row) & !pkts[p].bad_end;
+        pkts[p].write_tail := pkts[p].advance & !pkts[p].bad_end;
         pkts[p].mt := MT_PIPE;
         pkts[p].stage := 1;
+        undefine pkts[p].advance;
+        undefine pkts[p].bad_end;
+        undefine pkts[p].ended;
       endif;
     endif;
   endfor;
@@ -360,7 +323,7 @@ begin
           moved := true;
           pkts[p].mt := MT_FRONT;
           undefine pkts[p].stage;
-          if carries(pkts[p].row) then
+          if pkts[p].carry then
             e := pkts[p].entry;
             got := old_tail[e];
             for q : pkt_id do
@@ -370,45 +333,32 @@ begin
                 endif;
               endif;
             endfor;
-
-            if pkts[p].fm = FM_DONE then
-              want := pkts[p].expect_tail;
-            else
-              for q : pkt_id do
-                if q < p then
-                  assert pkts[q].fm = FM_DONE "restore ahead of an older commit";
-                endif;
-              endfor;
-              want := ref_tail[flow_index(pkts[p].flow)];
-            endif;
-            assert got = want "restored tail is not the one the last advancing packet wrote";
+            assert got = pkts[p].expect_tail "restored tail is not the one the last advancing packet wrote";
           endif;
+          undefine pkts[p].carry;
+          undefine pkts[p].expect_tail;
         endif;
       endif;
     endfor;
   endif;
 
-  -- Commit at the end record, checked against the reference
+  -- Commit at the end record
   for p : pkt_id do
     if p < count then
       if old_pkts[p].fm = FM_COMMIT & old_pkts[p].ended then
-        i := flow_index(pkts[p].flow);
-        if ref_error[i] then
-          assert pkts[p].row = ROW_READ_ERROR "read error not reported";
-        else
-          assert pkts[p].row = classify(ref_ctx[i], pkts[p]) "packet classified against a stale context";
-        endif;
-        pkts[p].expect_tail := ref_tail[i];
+        i := pkts[p].index;
         committed := true;
-        if advances(pkts[p].row) & !pkts[p].bad_end then
+        if old_pkts[p].advance & !old_pkts[p].bad_end then
           commit_writes := true;
           commit_entry := pkts[p].entry;
-          commit_ctx := applied(pkts[p].row, pkts[p]);
+          commit_ctx.valid := true;
+          commit_ctx.next := old_pkts[p].next_after;
           ref_ctx[i] := commit_ctx;
           ref_tail[i] := num_of(p);
-          ref_error[i] := false;
+          mem_current[i] := false;
         endif;
         pkts[p].fm := FM_DONE;
+        undefine pkts[p].next_after;
       endif;
     endif;
   endfor;
@@ -426,7 +376,7 @@ begin
     clear_write();
   endif;
 
-  -- Resolve the head packet once its entry is filled
+  -- Resolve the head packet once its entry is filled, checked against the reference
   moved := false;
   for p : pkt_id do
     if p < count & !moved then
@@ -442,9 +392,29 @@ begin
           if commit_writes & commit_entry = e then
             base := commit_ctx;
           endif;
-          pkts[p].row := classify(base, pkts[p]);
+          row := classify(base, pkts[p]);
+
+          i := pkts[p].index;
+          for q : pkt_id do
+            if q < p then
+              assert pkts[q].fm = FM_DONE "resolve ahead of an older commit";
+            endif;
+          endfor;
+          assert row = classify(ref_ctx[i], pkts[p]) "packet classified against a stale context";
+
+          pkts[p].advance := advances(row);
+          pkts[p].carry := row = ROW_IN_ORDER;
+          if advances(row) then
+            base := applied(row, pkts[p]);
+            pkts[p].next_after := base.next;
+          endif;
+          if row = ROW_IN_ORDER then
+            pkts[p].expect_tail := ref_tail[i];
+          endif;
           pkts[p].fm := FM_COMMIT;
           pkts[p].mt := MT_QUEUE;
+          undefine pkts[p].seq;
+          undefine pkts[p].syn;
         endif;
       endif;
     endif;
@@ -454,12 +424,13 @@ begin
   for p : pkt_id do
     if p < count then
       if old_pkts[p].fm = FM_LOOKUP2 then
-        i := flow_index(pkts[p].flow);
+        i := pkts[p].index;
         if pkts[p].hit then
           e := pkts[p].entry;
           assert entries[e].state != E_FREE & entries[e].index = i "lookup hit on an entry of another index";
           entries[e].pins := entries[e].pins + 1;
           pkts[p].fm := FM_RESOLVE;
+          undefine pkts[p].hit;
         elsif exists f : entry_id do entries[f].pins = 0 endexists then
           v := hand;
           while entries[v].pins != 0 do
@@ -467,10 +438,20 @@ begin
           endwhile;
           assert entries[v].state != E_FILL "evicting an entry that is filling";
           assert !(ctx_write.busy & ctx_write.entry = v) "evicting an entry with a context write pending";
-          if entries[v].state = E_VALID & entries[v].dirty then
-            mem_ctx[entries[v].index] := ctx_array[v];
-            mem_tail[entries[v].index] := tail_array[v];
+
+          -- Write back the victim, which must hold the reference
+          if entries[v].state = E_VALID then
+            i := entries[v].index;
+            if entries[v].dirty then
+              assert ctx_array[v] = ref_ctx[i] & tail_array[v] = ref_tail[i] "write-back of a stale context";
+              mem_current[i] := true;
+            else
+              assert mem_current[i] "clean eviction drops a commit";
+            endif;
+            ref_tail[i] := NUMS;
+            i := pkts[p].index;
           endif;
+
           clear_entry(v);
           entries[v].state := E_FILL;
           entries[v].index := i;
@@ -481,8 +462,8 @@ begin
           alloc_index := i;
           pkts[p].entry := v;
           pkts[p].fm := FM_RESOLVE;
+          undefine pkts[p].hit;
         endif;
-        undefine pkts[p].hit;
       endif;
     endif;
   endfor;
@@ -491,7 +472,7 @@ begin
   for p : pkt_id do
     if p < count then
       if old_pkts[p].fm = FM_LOOKUP1 & !stage_busy(FM_LOOKUP2) then
-        i := flow_index(pkts[p].flow);
+        i := pkts[p].index;
         pkts[p].hit := false;
         undefine pkts[p].entry;
         for f : entry_id do
@@ -501,8 +482,7 @@ begin
           endif;
         endfor;
 
-        -- The second cycle allocates in this same cycle, so its result
-        -- replaces a stale compare.
+        -- Take the allocation of this cycle over the stale compare
         if allocated then
           if alloc_index = i then
             pkts[p].hit := true;
@@ -518,87 +498,114 @@ begin
   endfor;
 
   -- Source, a header record or the end record of the youngest packet
-  if source = 1 | source = 2 then
+  if source = S_END then
     pkts[count - 1].ended := true;
-    pkts[count - 1].bad_end := source = 2;
-  elsif source >= 3 then
-    code := source - 3;
-    variant := code % HEADER_KINDS;
-    code := code / HEADER_KINDS;
-    clear_packet(pkts[count]);
-    pkts[count].seq := code % SEQ;
-    pkts[count].flow := code / SEQ;
-    pkts[count].len := (variant = 1 ? 2 : 0);
-    if variant <= 1 then
-      pkts[count].kind := K_PLAIN;
-    elsif variant = 2 then
-      pkts[count].kind := K_SYN;
-    else
-      pkts[count].kind := K_RST;
-    endif;
-    pkts[count].ended := false;
+    pkts[count - 1].bad_end := bad;
+  elsif source = S_HEADER then
+    pkts[count] := header;
     pkts[count].fm := FM_LOOKUP1;
     pkts[count].mt := MT_NONE;
     count := count + 1;
-    next_num := (next_num + 1) % NUMS;
+    sent := sent + 1;
   endif;
 
-  -- Drop fields no later stage reads
-  for p : pkt_id do
-    if p < count then
-      if pkts[p].fm = FM_DONE then
-        undefine pkts[p].seq;
-        undefine pkts[p].len;
-        undefine pkts[p].kind;
-        if pkts[p].mt = MT_PIPE then
-          undefine pkts[p].row;
-          undefine pkts[p].bad_end;
-          undefine pkts[p].expect_tail;
-        elsif !carries(pkts[p].row) then
-          undefine pkts[p].expect_tail;
-        endif;
-      endif;
-    endif;
-  endfor;
-
-  -- Retire the packet that left the matcher
+  -- Retire the packet whose release landed
   if leaving then
     for p : pkt_id do
       if p + 1 < count then
         pkts[p] := pkts[p + 1];
       endif;
     endfor;
-    clear_packet(pkts[count - 1]);
+    undefine pkts[count - 1];
     count := count - 1;
   endif;
 end;
 
-startstate "reset"
-  for p : pkt_id do
-    clear_packet(pkts[p]);
-  endfor;
+-- Start with two dirty indexes cached, so the third one evicts
+procedure start(dirty : boolean);
+var
+  e : 0..ENTRIES;
+begin
+  undefine pkts;
   count := 0;
-  next_num := 0;
-  for e : entry_id do
-    clear_entry(e);
-  endfor;
+  sent := 0;
   hand := 0;
   clear_write();
+  e := 0;
   for i : index_t do
-    mem_ctx[i] := no_ctx();
-    mem_tail[i] := NUMS;
-    ref_ctx[i] := no_ctx();
     ref_tail[i] := NUMS;
-    ref_error[i] := false;
+    mem_current[i] := true;
+    if e < ENTRIES then
+      ref_ctx[i].valid := true;
+      ref_ctx[i].next := 0;
+      entries[e].state := E_VALID;
+      entries[e].index := i;
+      entries[e].pins := 0;
+      entries[e].dirty := dirty;
+      ctx_array[e] := ref_ctx[i];
+      tail_array[e] := NUMS;
+      mem_current[i] := !dirty;
+      e := e + 1;
+    else
+      ref_ctx[i] := no_ctx();
+    endif;
   endfor;
 end;
 
-ruleset source : 0..SOURCE_CHOICES-1; fills : 0..FILL_CHOICES-1 do
-  rule "cycle"
-    useful(source, fills)
+startstate "cache full"
+  start(true);
+end;
+
+-- The run ends once every packet has left, then starts again
+rule "next run"
+  sent = PKTS & count = 0
+==>
+begin
+  start(true);
+end;
+
+ruleset fills : 0..FILL_CHOICES-1 do
+  rule "idle cycle"
+    useful(S_IDLE, fills)
   ==>
+  var
+    header : packet_t;
   begin
-    cycle(source, fills);
+    undefine header;
+    cycle(S_IDLE, header, false, fills);
+  end;
+end;
+
+-- A short packet brings its end record with the header
+ruleset i : index_t; seq : seq_t; syn : boolean; short : boolean; bad : boolean;
+        fills : 0..FILL_CHOICES-1 do
+  rule "header record"
+    useful(S_HEADER, fills) & (short | !bad)
+  ==>
+  var
+    header : packet_t;
+  begin
+    undefine header;
+    header.index := i;
+    header.seq := seq;
+    header.syn := syn;
+    header.ended := short;
+    if short then
+      header.bad_end := bad;
+    endif;
+    cycle(S_HEADER, header, false, fills);
+  end;
+end;
+
+ruleset bad : boolean; fills : 0..FILL_CHOICES-1 do
+  rule "end record"
+    useful(S_END, fills)
+  ==>
+  var
+    header : packet_t;
+  begin
+    undefine header;
+    cycle(S_END, header, bad, fills);
   end;
 end;
 
@@ -633,7 +640,7 @@ invariant "packets hold the entry of their own index"
   forall p : pkt_id do
     p >= count | pkts[p].fm = FM_LOOKUP1 | pkts[p].fm = FM_LOOKUP2 |
     (entries[pkts[p].entry].state != E_FREE &
-     entries[pkts[p].entry].index = flow_index(pkts[p].flow))
+     entries[pkts[p].entry].index = pkts[p].index)
   endforall;
 
 invariant "pending context writes are pinned"
@@ -675,18 +682,20 @@ liveness "every packet leaves"
   count = 0;
 
 -- Reachability
-cover "read error row" exists p : pkt_id do p < count & pkts[p].fm = FM_DONE & pkts[p].mt != MT_PIPE & pkts[p].row = ROW_READ_ERROR endexists;
-cover "new flow row" exists p : pkt_id do p < count & pkts[p].fm = FM_DONE & pkts[p].mt != MT_PIPE & pkts[p].row = ROW_NEW endexists;
-cover "reset row" exists p : pkt_id do p < count & pkts[p].fm = FM_DONE & pkts[p].mt != MT_PIPE & pkts[p].row = ROW_RST endexists;
-cover "in-order row" exists p : pkt_id do p < count & pkts[p].fm = FM_DONE & pkts[p].mt != MT_PIPE & pkts[p].row = ROW_IN_ORDER endexists;
-cover "gap row" exists p : pkt_id do p < count & pkts[p].fm = FM_DONE & pkts[p].mt != MT_PIPE & pkts[p].row = ROW_GAP endexists;
-cover "empty old segment row" exists p : pkt_id do p < count & pkts[p].fm = FM_DONE & pkts[p].mt != MT_PIPE & pkts[p].row = ROW_EMPTY_OLD endexists;
-cover "retransmission row" exists p : pkt_id do p < count & pkts[p].fm = FM_DONE & pkts[p].mt != MT_PIPE & pkts[p].row = ROW_RETRANSMIT endexists;
-cover "overlap row" exists p : pkt_id do p < count & pkts[p].fm = FM_DONE & pkts[p].mt != MT_PIPE & pkts[p].row = ROW_OVERLAP endexists;
+cover "restore over another flow from a release that lands with it"
+  count = 3 & pkts[0].mt = MT_PIPE & pkts[0].write_tail &
+  pkts[1].mt = MT_FRONT & pkts[1].ended & pkts[2].mt = MT_QUEUE & pkts[2].carry &
+  pkts[2].entry = pkts[0].entry & pkts[1].entry != pkts[2].entry;
+
+cover "retransmission classified"
+  exists p : pkt_id do p < count & pkts[p].fm = FM_COMMIT & !pkts[p].advance endexists;
 
 cover "resolve behind a commit of the same entry"
   count >= 2 & pkts[0].fm = FM_COMMIT & pkts[1].fm = FM_RESOLVE & pkts[0].entry = pkts[1].entry &
   entries[pkts[1].entry].state = E_VALID;
 
-cover "dirty eviction"
-  exists i : index_t do mem_ctx[i].state = C_VALID endexists;
+cover "committed context written back"
+  exists i : index_t do
+    ref_ctx[i].valid & ref_ctx[i].next != 0 &
+    forall e : entry_id do entries[e].state = E_FREE | entries[e].index != i endforall
+  endexists;
