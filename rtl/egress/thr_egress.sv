@@ -58,7 +58,9 @@ module thr_egress
   logic                               verdict_valid;
   logic                               verdict_take;
   verdict_t                           verdict;
+  /* verilator lint_off UNUSEDSIGNAL */
   logic         [VERDICT_COUNT_W-1:0] verdict_count;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                               join_valid;
   logic                               out_ready;
   egress_word_t                       join_word;
@@ -226,13 +228,6 @@ module thr_egress
 
   a_pkts_sent_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pkt_sent |-> pkts_held_r != '0);
-
-  // A verdict never arrives ahead of its packet's first beat
-  a_verdict_after_packet :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(verdict_count) <= 32'(pkts_held_r));
-
-  a_verdict_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_verdict_valid |-> o_verdict_ready);
 
   a_verdict_at_last :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

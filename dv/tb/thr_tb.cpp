@@ -1,0 +1,741 @@
+// Top-level testbench environment
+
+#include "thr_tb.h"
+
+#include <cstdio>
+#include <sstream>
+
+#include "Vthr_top.h"
+#include "verilated.h"
+
+namespace thr_tb {
+
+namespace {
+
+constexpr uint64_t kWatchdogCycles = 20000;
+constexpr int kMaxErrors = 20;
+
+std::vector<std::string>& plusargs() {
+  static std::vector<std::string> args;
+  return args;
+}
+
+uint32_t rand_percent(std::mt19937_64& rng) { return static_cast<uint32_t>(rng() % 100); }
+
+uint64_t keep_mask(int count) { return count >= 64 ? ~0ull : ((1ull << count) - 1); }
+
+}  // namespace
+
+void set_plusargs(int argc, char** argv) {
+  for (int i = 1; i < argc; ++i) {
+    if (argv[i][0] == '+') plusargs().push_back(argv[i]);
+  }
+}
+
+bool Frame::mac_error() const {
+  for (uint8_t error : beat_errors) {
+    if (error) return true;
+  }
+  return false;
+}
+
+bool Readiness::draw(std::mt19937_64& rng) {
+  if (hold) return false;
+  if (stretch_left > 0) {
+    --stretch_left;
+    return false;
+  }
+  if (stretch_percent > 0 && rand_percent(rng) < static_cast<uint32_t>(stretch_percent)) {
+    stretch_left = static_cast<int>(rng() % (stretch_max + 1));
+    return false;
+  }
+  return percent >= 100 || rand_percent(rng) < static_cast<uint32_t>(percent);
+}
+
+Bench::Bench(uint64_t seed, bool small)
+    : build_(small ? thr::Build::small_build() : thr::Build::large()), rng_(seed) {
+  context_ = std::make_unique<VerilatedContext>();
+  std::vector<const char*> args{"thr_tb"};
+  bool seeded = false;
+  for (const std::string& arg : plusargs()) {
+    args.push_back(arg.c_str());
+    if (arg.rfind("+verilator+seed+", 0) == 0) seeded = true;
+  }
+  context_->commandArgs(static_cast<int>(args.size()), args.data());
+  if (!seeded) context_->randSeed(static_cast<int>(seed & 0x7fffffff));
+  context_->fatalOnError(false);
+  top_ = std::make_unique<Vthr_top>(context_.get(), "top");
+  model_ = std::make_unique<thr::Model>(build_);
+  memory_.init(build_, &rng_);
+  words_ = build_.beat_bytes / 4;
+  table_seed = rng_();
+
+  top_->i_clk = 0;
+  top_->i_rst_n = 0;
+  top_->eval();
+}
+
+Bench::~Bench() { top_->final(); }
+
+void Bench::begin_test(const std::string& test, uint64_t budget) {
+  test_ = test;
+  test_start_ = cycle_;
+  budget_ = cycle_ + budget;
+  error_count_ = 0;
+  reset_output_errors = 0;
+  check_reset_outputs = false;
+  ingress_gap_percent = 0;
+  egress_ready = Readiness{};
+  match_ready = Readiness{};
+  memory_.config() = ContextMemory::Config{};
+  ingress_beats = ingress_stalls = 0;
+}
+
+// Clock and reset
+
+void Bench::tick() {
+  drive();
+  top_->i_clk = 0;
+  top_->eval();
+  sample();
+  context_->timeInc(1);
+  top_->i_clk = 1;
+  top_->eval();
+  context_->timeInc(1);
+  ++cycle_;
+  if (context_->errorCount() != rtl_errors_) {
+    rtl_errors_ = context_->errorCount();
+    error("RTL assertion failed at test cycle " + std::to_string(cycle_ - test_start_) + " with " +
+          std::to_string(expected_.size()) + " packets awaited at egress" +
+          (expected_.empty() ? std::string() : ", oldest " + expected_.front().frame.summary + " of " +
+                                                   std::to_string(expected_.front().frame.bytes.size()) + " bytes"));
+  }
+  watchdog();
+}
+
+void Bench::run(uint64_t cycles) {
+  for (uint64_t i = 0; i < cycles; ++i) tick();
+}
+
+void Bench::reset(int cycles) {
+  assert_reset();
+  run(cycles);
+  release_reset();
+}
+
+void Bench::assert_reset() {
+  in_reset_ = true;
+  drop_traffic();
+}
+
+void Bench::drop_traffic() {
+  pending_.clear();
+  in_valid_ = false;
+  in_beat_ = 0;
+  out_beats_.clear();
+  expected_.clear();
+  records_.clear();
+  record_position_ = 0;
+  records_missing_ = 0;
+  totals_ = EgressTotals{};
+  aw_valid_ = w_valid_ = ar_valid_ = false;
+  write_busy_ = read_busy_ = false;
+  table_sel_cache_ = -1;
+  table_index_cache_ = -1;
+  data_cache_.fill(-1);
+  memory_.reset();
+  model_->reset();
+  model_->set_ctrl(false, false);
+  last_activity_ = cycle_;
+}
+
+void Bench::watchdog() {
+  if (cycle_ > budget_) {
+    throw TestFailure("cycle budget of " + std::to_string(budget_ - test_start_) + " exceeded");
+  }
+  if (!outstanding()) {
+    last_activity_ = cycle_;
+    return;
+  }
+  if (cycle_ - last_activity_ > kWatchdogCycles) {
+    std::ostringstream text;
+    text << "watchdog: no ingress beat, egress beat, match record or register response for "
+         << kWatchdogCycles << " cycles at cycle " << cycle_ << " (" << pending_.size()
+         << " frames to send, " << expected_.size() << " frames awaited at egress, "
+         << records_missing_ << " match records awaited, register "
+         << (register_busy() ? "busy" : "idle") << ")";
+    throw TestFailure(text.str());
+  }
+}
+
+// Drive every input for the coming edge
+
+void Bench::drive() {
+  Vthr_top& top = *top_;
+  top.i_rst_n = in_reset_ ? 0 : 1;
+  int beat_bytes = build_.beat_bytes;
+
+  // Present the next ingress beat
+  if (!in_reset_ && !in_valid_ && !pending_.empty()) {
+    in_valid_ = ingress_gap_percent == 0 ||
+                rand_percent(rng_) >= static_cast<uint32_t>(ingress_gap_percent);
+  }
+  std::vector<uint8_t> lanes(beat_bytes);
+  for (auto& lane : lanes) lane = static_cast<uint8_t>(rng_());
+  uint64_t keep = rng_();
+  bool last = rng_() & 1;
+  bool user = rng_() & 1;
+  if (in_valid_) {
+    const Frame& frame = pending_.front();
+    size_t offset = in_beat_ * beat_bytes;
+    int count = static_cast<int>(std::min<size_t>(beat_bytes, frame.bytes.size() - offset));
+    for (int i = 0; i < count; ++i) lanes[i] = frame.bytes[offset + i];
+    keep = keep_mask(count);
+    last = offset + count >= frame.bytes.size();
+    user = frame.beat_error(in_beat_);
+  }
+  for (int w = 0; w < words_; ++w) {
+    uint32_t word = 0;
+    for (int b = 0; b < 4; ++b) word |= static_cast<uint32_t>(lanes[4 * w + b]) << (8 * b);
+    top.i_s_axis_tdata[w] = word;
+  }
+  top.i_s_axis_tkeep = keep & keep_mask(beat_bytes);
+  top.i_s_axis_tlast = last;
+  top.i_s_axis_tuser = user;
+
+  // Valid inputs are raised in reset so that a ready leaking through shows up
+  bool reset_probe = in_reset_ && check_reset_outputs;
+  top.i_s_axis_tvalid = in_valid_ || reset_probe;
+
+  // Sinks
+  egress_ready_now_ = reset_probe || egress_ready.draw(rng_);
+  match_ready_now_ = reset_probe || match_ready.draw(rng_);
+  top.i_m_axis_tready = egress_ready_now_;
+  top.i_match_axis_tready = match_ready_now_;
+
+  // Register master
+  top.i_s_axil_awvalid = aw_valid_ || reset_probe;
+  top.i_s_axil_awaddr = write_address_;
+  top.i_s_axil_wvalid = w_valid_ || reset_probe;
+  top.i_s_axil_wdata = write_data_;
+  top.i_s_axil_wstrb = static_cast<uint8_t>(rng_() & 0xf);
+  top.i_s_axil_bready = 1;
+  top.i_s_axil_arvalid = ar_valid_ || reset_probe;
+  top.i_s_axil_araddr = read_address_;
+  top.i_s_axil_rready = 1;
+
+  // Context memory
+  memory_.drive(top, cycle_);
+  if (reset_probe) {
+    top.i_m_axi_rvalid = 1;
+    top.i_m_axi_bvalid = 1;
+  }
+}
+
+// Sample every handshake of the coming edge
+
+void Bench::sample() {
+  const Vthr_top& top = *top_;
+  ready_.ingress = top.o_s_axis_tready;
+  ready_.aw = top.o_s_axil_awready;
+  ready_.w = top.o_s_axil_wready;
+  ready_.ar = top.o_s_axil_arready;
+  ready_.b = top.o_m_axi_bready;
+  ready_.r = top.o_m_axi_rready;
+  if (in_reset_) {
+    if (check_reset_outputs) check_outputs_in_reset();
+    return;
+  }
+  sample_ingress();
+  sample_egress();
+  sample_match();
+  std::vector<std::string> memory_errors;
+  memory_.sample(*top_, cycle_, memory_errors);
+  for (const std::string& text : memory_errors) error("context memory: " + text);
+  sample_registers();
+}
+
+void Bench::check_outputs_in_reset() {
+  const Vthr_top& top = *top_;
+  struct Output {
+    const char* name;
+    bool high;
+  };
+  const Output outputs[] = {
+      {"o_s_axis_tready", top.o_s_axis_tready != 0},
+      {"o_m_axis_tvalid", top.o_m_axis_tvalid != 0},
+      {"o_match_axis_tvalid", top.o_match_axis_tvalid != 0},
+      {"o_m_axi_awvalid", top.o_m_axi_awvalid != 0},
+      {"o_m_axi_wvalid", top.o_m_axi_wvalid != 0},
+      {"o_m_axi_bready", top.o_m_axi_bready != 0},
+      {"o_m_axi_arvalid", top.o_m_axi_arvalid != 0},
+      {"o_m_axi_rready", top.o_m_axi_rready != 0},
+      {"o_s_axil_awready", top.o_s_axil_awready != 0},
+      {"o_s_axil_wready", top.o_s_axil_wready != 0},
+      {"o_s_axil_bvalid", top.o_s_axil_bvalid != 0},
+      {"o_s_axil_arready", top.o_s_axil_arready != 0},
+      {"o_s_axil_rvalid", top.o_s_axil_rvalid != 0},
+  };
+  for (const Output& output : outputs) {
+    if (output.high) {
+      ++reset_output_errors;
+      error(std::string(output.name) + " high in reset at cycle " + std::to_string(cycle_));
+    }
+  }
+}
+
+void Bench::sample_ingress() {
+  Vthr_top& top = *top_;
+  if (!top.i_s_axis_tvalid) return;
+  if (!top.o_s_axis_tready) {
+    ++ingress_stalls;
+    return;
+  }
+  ++ingress_beats;
+  last_activity_ = cycle_;
+  const Frame& frame = pending_.front();
+
+  // Stamp the packet with the state in force at its first beat
+  if (in_beat_ == 0) {
+    Expected expected;
+    expected.sequence = next_sequence_++;
+    expected.frame = frame;
+    expected.result = model_->process(frame.bytes, frame.mac_error());
+    expected.first_cycle = cycle_;
+    RecordSet records;
+    records.sequence = expected.sequence;
+    records.pkt_num = expected.result.pkt_num;
+    records.expected.insert(expected.result.rules.begin(), expected.result.rules.end());
+    records_missing_ += records.expected.size();
+    records_.push_back(std::move(records));
+    expected_.push_back(std::move(expected));
+  }
+
+  in_valid_ = false;
+  ++in_beat_;
+  if (in_beat_ * build_.beat_bytes >= frame.bytes.size()) {
+    pending_.pop_front();
+    in_beat_ = 0;
+  }
+}
+
+void Bench::sample_egress() {
+  Vthr_top& top = *top_;
+  if (!(top.o_m_axis_tvalid && top.i_m_axis_tready)) return;
+  ++egress_beats;
+  last_egress_cycle = cycle_;
+  last_activity_ = cycle_;
+
+  Beat beat;
+  beat.data.resize(build_.beat_bytes);
+  for (int w = 0; w < words_; ++w) {
+    uint32_t word = top.o_m_axis_tdata[w];
+    for (int b = 0; b < 4; ++b) beat.data[4 * w + b] = static_cast<uint8_t>(word >> (8 * b));
+  }
+  beat.keep = static_cast<uint64_t>(top.o_m_axis_tkeep);
+  uint32_t user0 = top.o_m_axis_tuser[0];
+  uint32_t user1 = top.o_m_axis_tuser[1];
+  uint32_t user2 = top.o_m_axis_tuser[2];
+  beat.user0 = user0 & 1;
+  beat.verdict = (user0 >> 1) | (static_cast<uint64_t>(user1) << 31) |
+                 (static_cast<uint64_t>(user2 & 1) << 63);
+  out_beats_.push_back(std::move(beat));
+  if (top.o_m_axis_tlast) egress_frame_done();
+}
+
+void Bench::egress_frame_done() {
+  std::vector<Beat> beats;
+  beats.swap(out_beats_);
+  ++egress_packets;
+  if (expected_.empty()) {
+    error("egress frame of " + std::to_string(beats.size()) +
+          " beats with no frame outstanding at ingress");
+    return;
+  }
+  Expected expected = std::move(expected_.front());
+  expected_.pop_front();
+  last_egress_first_cycle = expected.first_cycle;
+
+  const Frame& frame = expected.frame;
+  int beat_bytes = build_.beat_bytes;
+  size_t want_beats = (frame.bytes.size() + beat_bytes - 1) / beat_bytes;
+  uint64_t want_verdict = expected.result.verdict.pack();
+  std::ostringstream seen;
+  if (beats.size() != want_beats) {
+    seen << beats.size() << " beats, expected " << want_beats << "; ";
+  }
+  for (size_t i = 0; i < std::min(beats.size(), want_beats); ++i) {
+    const Beat& beat = beats[i];
+    size_t offset = i * beat_bytes;
+    int count = static_cast<int>(std::min<size_t>(beat_bytes, frame.bytes.size() - offset));
+    uint64_t want_keep = keep_mask(count);
+    bool last = i + 1 == want_beats;
+    if (beat.keep != want_keep) {
+      seen << "beat " << i << " tkeep " << hex(beat.keep) << " expected " << hex(want_keep) << "; ";
+    }
+    for (int lane = 0; lane < beat_bytes; ++lane) {
+      uint8_t want = lane < count ? frame.bytes[offset + lane] : 0;
+      if (beat.data[lane] != want) {
+        seen << "beat " << i << " lane " << lane << " byte " << hex(beat.data[lane])
+             << " expected " << hex(want) << "; ";
+        break;
+      }
+    }
+    if (beat.user0 != frame.beat_error(i)) {
+      seen << "beat " << i << " tuser[0] " << beat.user0 << " expected " << frame.beat_error(i)
+           << "; ";
+    }
+    if (!last && beat.verdict != 0) {
+      seen << "beat " << i << " tuser[64:1] " << hex(beat.verdict) << " before the last beat; ";
+    }
+  }
+  if (beats.size() == want_beats && beats.back().verdict != want_verdict) {
+    seen << "verdict " << hex(beats.back().verdict) << " (" << describe_verdict(beats.back().verdict)
+         << "), expected " << hex(want_verdict) << " (" << describe_verdict(want_verdict) << "); ";
+  }
+  if (!seen.str().empty()) {
+    std::ostringstream text;
+    text << "packet " << expected.sequence << " (number " << expected.result.pkt_num << "), "
+         << frame.summary << ", " << frame.bytes.size() << " bytes"
+         << (frame.mac_error() ? ", MAC error" : "") << ": " << seen.str();
+    error(text.str());
+  }
+
+  // Totals from the expected verdicts, for the counters
+  const thr::Verdict& verdict = expected.result.verdict;
+  ++totals_.packets;
+  totals_.bytes += frame.bytes.size();
+  totals_.rules += verdict.rule_count;
+  if (verdict.rule_count > 0) ++totals_.with_rules;
+  for (int bit = 49; bit < 64; ++bit) {
+    if ((want_verdict >> bit) & 1) ++totals_.flags[bit - 49];
+  }
+}
+
+void Bench::sample_match() {
+  Vthr_top& top = *top_;
+  if (!(top.o_match_axis_tvalid && top.i_match_axis_tready)) return;
+  last_activity_ = cycle_;
+  uint32_t data = top.o_match_axis_tdata;
+  uint16_t pkt_num = data & 0xffff;
+  uint32_t rule = (data >> 16) & 0xfff;
+  std::ostringstream text;
+  text << "match record " << hex(data) << " (packet number " << pkt_num << ", rule " << rule
+       << "): ";
+  if (!top.o_match_axis_tlast) error(text.str() + "tlast low");
+  if (data >> 28) error(text.str() + "bits 31:28 not zero");
+
+  // Find the packet at or after the current one
+  size_t position = record_position_;
+  while (position < records_.size() && records_[position].pkt_num != pkt_num) ++position;
+  if (position == records_.size()) {
+    error(text.str() + "no packet with this number at or after packet " +
+          std::to_string(record_position_ < records_.size() ? records_[record_position_].sequence
+                                                            : next_sequence_));
+    return;
+  }
+  for (size_t i = record_position_; i < position; ++i) {
+    RecordSet& earlier = records_[i];
+    if (earlier.seen != earlier.expected) {
+      std::ostringstream missing;
+      missing << "arrived before packet " << earlier.sequence << " had all its records (expected";
+      for (uint32_t id : earlier.expected) missing << " " << id;
+      missing << ", seen";
+      for (uint32_t id : earlier.seen) missing << " " << id;
+      missing << ")";
+      error(text.str() + missing.str());
+      for (uint32_t id : earlier.expected) {
+        if (!earlier.seen.count(id)) --records_missing_;
+      }
+      earlier.seen = earlier.expected;
+    }
+  }
+  record_position_ = position;
+  RecordSet& records = records_[position];
+  if (!records.expected.count(rule)) {
+    std::ostringstream expected;
+    expected << "rule not fired by the model for packet " << records.sequence << " (expected";
+    for (uint32_t id : records.expected) expected << " " << id;
+    expected << ")";
+    error(text.str() + expected.str());
+  } else if (records.seen.count(rule)) {
+    error(text.str() + "duplicate record for packet " + std::to_string(records.sequence));
+  } else {
+    --records_missing_;
+  }
+  records.seen.insert(rule);
+}
+
+void Bench::sample_registers() {
+  Vthr_top& top = *top_;
+  bool write_open = aw_valid_ || w_valid_;
+  bool read_open = ar_valid_;
+  if (top.i_s_axil_awvalid && top.o_s_axil_awready) aw_valid_ = false;
+  if (top.i_s_axil_wvalid && top.o_s_axil_wready) w_valid_ = false;
+  if (top.i_s_axil_arvalid && top.o_s_axil_arready) ar_valid_ = false;
+
+  if (top.o_s_axil_bvalid && top.i_s_axil_bready) {
+    last_activity_ = cycle_;
+    if (!write_busy_ || write_open) {
+      error("register write response with no write accepted at cycle " + std::to_string(cycle_));
+    } else {
+      write_busy_ = false;
+      write_resp_ = top.o_s_axil_bresp;
+
+      // Apply the accepted write to the model in the cycle of its response
+      if (write_resp_ == kOkay) {
+        if (write_address_ == kRegGenCtrl && (write_data_ & 1)) model_->swap();
+        if (write_address_ == kRegCtrl) model_->set_ctrl(write_data_ & 1, (write_data_ >> 1) & 1);
+        if (write_address_ == kRegTableSel) table_sel_cache_ = write_data_ & 0xff;
+        if (write_address_ == kRegTableIndex) table_index_cache_ = write_data_ & 0xffff;
+        if (write_address_ >= kRegTableData && write_address_ < kRegTableData + 4 * thr::kTableWords &&
+            (write_address_ & 3) == 0) {
+          data_cache_[(write_address_ - kRegTableData) / 4] = write_data_;
+        }
+      }
+      if (write_address_ == kRegTableCmd && write_data_ == 2) data_cache_.fill(-1);
+
+      // Forget an entry written outside table_command, which records its own writes
+      if (write_address_ == kRegTableCmd && write_data_ == 1 && write_resp_ == kOkay) {
+        auto& shadow = banks_[(model_->gen_number() + 1) & 1];
+        if (table_sel_cache_ < 0 || table_index_cache_ < 0) {
+          shadow.clear();
+        } else {
+          shadow.erase(static_cast<uint32_t>(table_sel_cache_) << 16 | static_cast<uint32_t>(table_index_cache_));
+        }
+      }
+    }
+  }
+
+  if (top.o_s_axil_rvalid && top.i_s_axil_rready) {
+    last_activity_ = cycle_;
+    if (!read_busy_ || read_open) {
+      error("register read response with no read accepted at cycle " + std::to_string(cycle_));
+    } else {
+      read_busy_ = false;
+      read_resp_ = top.o_s_axil_rresp;
+      read_data_ = top.o_s_axil_rdata;
+    }
+  }
+}
+
+// Ingress
+
+void Bench::send(const Frame& frame) {
+  if (frame.bytes.empty()) throw TestFailure("empty frame queued");
+  pending_.push_back(frame);
+}
+
+// Register master
+
+void Bench::start_write(uint16_t address, uint32_t data) {
+  if (write_busy_) throw TestFailure("register write started while one is open");
+  write_address_ = address;
+  write_data_ = data;
+  aw_valid_ = w_valid_ = write_busy_ = true;
+}
+
+void Bench::start_read(uint16_t address) {
+  if (read_busy_) throw TestFailure("register read started while one is open");
+  read_address_ = address;
+  ar_valid_ = read_busy_ = true;
+}
+
+bool Bench::register_busy() const { return write_busy_ || read_busy_; }
+
+int Bench::write_register(uint16_t address, uint32_t data) {
+  start_write(address, data);
+  while (write_busy_) tick();
+  return write_resp_;
+}
+
+int Bench::read_register(uint16_t address, uint32_t& data) {
+  start_read(address);
+  while (read_busy_) tick();
+  data = read_data_;
+  return read_resp_;
+}
+
+void Bench::reg_write(uint16_t address, uint32_t data, int expect) {
+  int resp = write_register(address, data);
+  if (resp != expect) {
+    error("write of " + hex(data) + " to " + hex(address) + " answered " + std::to_string(resp) +
+          ", expected " + std::to_string(expect));
+  }
+}
+
+uint32_t Bench::reg_read(uint16_t address, int expect) {
+  uint32_t data = 0;
+  int resp = read_register(address, data);
+  if (resp != expect) {
+    error("read of " + hex(address) + " answered " + std::to_string(resp) + ", expected " +
+          std::to_string(expect));
+  }
+  return data;
+}
+
+// Tables, generations and control
+
+int Bench::table_command(uint8_t table, uint32_t index, uint32_t command,
+                         const thr::TableWords* words) {
+  if (table_sel_cache_ != table) write_register(kRegTableSel, table);
+  if (table_index_cache_ != static_cast<int64_t>(index)) write_register(kRegTableIndex, index);
+  if (words) {
+    for (int w = 0; w < thr::kTableWords; ++w) {
+      if (data_cache_[w] != static_cast<int64_t>((*words)[w])) {
+        write_register(kRegTableData + 4 * w, (*words)[w]);
+      }
+    }
+  }
+  int resp = write_register(kRegTableCmd, command);
+  if (command == 1 && resp == kOkay && words) {
+    banks_[(model_->gen_number() + 1) & 1][static_cast<uint32_t>(table) << 16 | index] = *words;
+  }
+  return resp;
+}
+
+void Bench::load_tables(const thr::TableImage& image, bool full) {
+  // Skip entries the shadow bank already holds, since RAM keeps its contents through reset
+  const auto& shadow = banks_[(model_->gen_number() + 1) & 1];
+  size_t done = 0;
+  size_t skipped = 0;
+  uint64_t start = cycle_;
+  for (const thr::TableEntry& entry : image) {
+    auto known = shadow.find(static_cast<uint32_t>(entry.table) << 16 | entry.index);
+    if (!full && known != shadow.end() && known->second == entry.words) {
+      model_->table_write(entry.table, entry.index, entry.words);
+      ++skipped;
+      continue;
+    }
+    int resp = table_command(entry.table, entry.index, 1, &entry.words);
+    if (resp != kOkay) {
+      error("table write " + hex(entry.table) + "[" + std::to_string(entry.index) +
+            "] answered " + std::to_string(resp));
+    } else {
+      model_->table_write(entry.table, entry.index, entry.words);
+    }
+    if (++done % 10000 == 0) {
+      std::printf("  %zu table entries written\n", done);
+      std::fflush(stdout);
+    }
+  }
+  note("tables: " + std::to_string(done) + " entries written, " + std::to_string(skipped) +
+       " already held, " + std::to_string(cycle_ - start) + " cycles");
+}
+
+thr::TableWords Bench::read_entry(uint8_t table, uint32_t index) {
+  thr::TableWords words{};
+  int resp = table_command(table, index, 2, nullptr);
+  if (resp != kOkay) {
+    error("table read " + hex(table) + "[" + std::to_string(index) + "] answered " +
+          std::to_string(resp));
+  }
+  for (int w = 0; w < thr::kTableWords; ++w) words[w] = reg_read(kRegTableData + 4 * w);
+  return words;
+}
+
+void Bench::swap() {
+  reg_write(kRegGenCtrl, 1);
+  wait_not_pending();
+  uint32_t number = reg_read(kRegGenNumber);
+  check(number == model_->gen_number(), "GEN_NUMBER " + std::to_string(number) +
+                                            " after swap, expected " +
+                                            std::to_string(model_->gen_number()));
+}
+
+void Bench::wait_not_pending() {
+  for (int poll = 0; poll < 100000; ++poll) {
+    uint32_t status = reg_read(kRegGenStatus);
+    if (!(status & kGenPending)) {
+      check((status & kGenValid) != 0, "GEN_STATUS.VALID clear after a swap");
+      return;
+    }
+    run(8);
+  }
+  throw TestFailure("GEN_STATUS.PENDING never cleared");
+}
+
+void Bench::set_ctrl(bool inspect, bool flow) {
+  reg_write(kRegCtrl, (inspect ? 1u : 0u) | (flow ? 2u : 0u));
+}
+
+// Scoreboard
+
+bool Bench::outstanding() const {
+  return !ingress_idle() || !expected_.empty() || records_missing_ > 0 || register_busy();
+}
+
+void Bench::drain(uint64_t limit) {
+  uint64_t start = cycle_;
+  while (outstanding()) {
+    tick();
+    if (cycle_ - start > limit) throw TestFailure("traffic did not drain");
+  }
+
+  // Records of the last packets are complete only once nothing more is awaited
+  for (size_t i = record_position_; i < records_.size(); ++i) {
+    if (records_[i].seen != records_[i].expected) {
+      error("packet " + std::to_string(records_[i].sequence) + " records incomplete");
+    }
+  }
+}
+
+void Bench::check_counters() {
+  std::array<uint64_t, kCounters> want{};
+  want[0] = totals_.packets;
+  want[1] = totals_.bytes;
+  want[2] = totals_.with_rules;
+  want[3] = totals_.rules;
+  const int flag_counters[][2] = {{11, 56}, {12, 57}, {13, 58}, {14, 59}, {15, 51}, {16, 52},
+                                  {17, 53}, {18, 54}, {19, 55}, {22, 50}};
+  for (const auto& pair : flag_counters) want[pair[0]] = totals_.flags[pair[1] - 49];
+  want[20] = memory_.read_errors;
+  want[21] = memory_.write_errors;
+  const int checked[] = {0, 1, 2, 3, 11, 12, 13, 14, 15, 16, 17, 18, 19, 20, 21, 22};
+  for (int i : checked) {
+    uint32_t low = reg_read(kRegCounters + 8 * i);
+    uint32_t high = reg_read(kRegCounters + 8 * i + 4);
+    uint64_t value = (static_cast<uint64_t>(high) << 32) | low;
+    check(value == want[i], "counter " + std::to_string(i) + " reads " + std::to_string(value) +
+                                ", expected " + std::to_string(want[i]));
+  }
+}
+
+// Failures
+
+void Bench::error(const std::string& text) {
+  ++error_count_;
+  if (error_count_ <= kMaxErrors) {
+    std::printf("  error: %s\n", text.c_str());
+    std::fflush(stdout);
+  }
+  if (error_count_ >= kMaxErrors) throw TestFailure("too many errors");
+}
+
+void Bench::note(const std::string& text) {
+  std::printf("  %s (cycle %llu)\n", text.c_str(), static_cast<unsigned long long>(cycle_));
+  std::fflush(stdout);
+}
+
+std::string hex(uint64_t value) {
+  char text[24];
+  std::snprintf(text, sizeof text, "0x%llx", static_cast<unsigned long long>(value));
+  return text;
+}
+
+std::string describe_verdict(uint64_t verdict) {
+  std::ostringstream text;
+  text << "rules " << (verdict & 0x1fff);
+  for (int i = 0; i < 3; ++i) text << (i ? "," : " [") << ((verdict >> (13 + 12 * i)) & 0xfff);
+  text << "]";
+  const char* names[] = {"overflow",  "not_inspected",  "unsupported",   "fragment",
+                         "length_error", "truncated",   "mac_error",     "new_flow",
+                         "gap",       "retransmission", "context_error", "gen",
+                         "reserved61", "reserved62",    "reserved63"};
+  for (int bit = 49; bit < 64; ++bit) {
+    if ((verdict >> bit) & 1) text << " " << names[bit - 49];
+  }
+  return text.str();
+}
+
+}  // namespace thr_tb
