@@ -151,6 +151,7 @@ module thr_top
   tail_write_t                                     tail_write;
   logic                                            axi_read_error;
   logic                                            axi_write_error;
+  logic                                            table_chain_error;
 
   // Matcher outputs
   logic                                            short_valid;
@@ -172,39 +173,40 @@ module thr_top
 
   // Registers, table access and generations
   thr_control u_control (
-      .i_clk            (i_clk),
-      .i_rst_n          (i_rst_n),
-      .i_s_axil_awvalid (i_s_axil_awvalid),
-      .o_s_axil_awready (o_s_axil_awready),
-      .i_s_axil_awaddr  (i_s_axil_awaddr),
-      .i_s_axil_wvalid  (i_s_axil_wvalid),
-      .o_s_axil_wready  (o_s_axil_wready),
-      .i_s_axil_wdata   (i_s_axil_wdata),
-      .i_s_axil_wstrb   (i_s_axil_wstrb),
-      .o_s_axil_bvalid  (o_s_axil_bvalid),
-      .i_s_axil_bready  (i_s_axil_bready),
-      .o_s_axil_bresp   (o_s_axil_bresp),
-      .i_s_axil_arvalid (i_s_axil_arvalid),
-      .o_s_axil_arready (o_s_axil_arready),
-      .i_s_axil_araddr  (i_s_axil_araddr),
-      .o_s_axil_rvalid  (o_s_axil_rvalid),
-      .i_s_axil_rready  (i_s_axil_rready),
-      .o_s_axil_rdata   (o_s_axil_rdata),
-      .o_s_axil_rresp   (o_s_axil_rresp),
-      .o_inspect_en     (inspect_en),
-      .o_flow_en        (flow_en),
-      .o_ctx_base       (ctx_base),
-      .o_gen            (gen_state),
-      .o_table_req_valid(table_req_valid),
-      .o_table_req      (table_req),
-      .i_table_ack      (table_ack),
-      .i_table_rdata    (table_rdata),
-      .i_pkt_start_valid(pkt_start_valid),
-      .i_pkt_start_bank (pkt_start_bank),
-      .i_pkt_leave_valid(pkt_leave_valid),
-      .i_pkt_leave_bank (pkt_leave_bank),
-      .i_axi_read_error (axi_read_error),
-      .i_axi_write_error(axi_write_error)
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_s_axil_awvalid   (i_s_axil_awvalid),
+      .o_s_axil_awready   (o_s_axil_awready),
+      .i_s_axil_awaddr    (i_s_axil_awaddr),
+      .i_s_axil_wvalid    (i_s_axil_wvalid),
+      .o_s_axil_wready    (o_s_axil_wready),
+      .i_s_axil_wdata     (i_s_axil_wdata),
+      .i_s_axil_wstrb     (i_s_axil_wstrb),
+      .o_s_axil_bvalid    (o_s_axil_bvalid),
+      .i_s_axil_bready    (i_s_axil_bready),
+      .o_s_axil_bresp     (o_s_axil_bresp),
+      .i_s_axil_arvalid   (i_s_axil_arvalid),
+      .o_s_axil_arready   (o_s_axil_arready),
+      .i_s_axil_araddr    (i_s_axil_araddr),
+      .o_s_axil_rvalid    (o_s_axil_rvalid),
+      .i_s_axil_rready    (i_s_axil_rready),
+      .o_s_axil_rdata     (o_s_axil_rdata),
+      .o_s_axil_rresp     (o_s_axil_rresp),
+      .o_inspect_en       (inspect_en),
+      .o_flow_en          (flow_en),
+      .o_ctx_base         (ctx_base),
+      .o_gen              (gen_state),
+      .o_table_req_valid  (table_req_valid),
+      .o_table_req        (table_req),
+      .i_table_ack        (table_ack),
+      .i_table_rdata      (table_rdata),
+      .i_pkt_start_valid  (pkt_start_valid),
+      .i_pkt_start_bank   (pkt_start_bank),
+      .i_pkt_leave_valid  (pkt_leave_valid),
+      .i_pkt_leave_bank   (pkt_leave_bank),
+      .i_axi_read_error   (axi_read_error),
+      .i_axi_write_error  (axi_write_error),
+      .i_table_chain_error(table_chain_error)
   );
 
   // Combine table answers, only the owner of a table answers
@@ -364,18 +366,19 @@ module thr_top
 
   // Candidate queue and verifier lanes
   thr_verifier u_verifier (
-      .i_clk            (i_clk),
-      .i_rst_n          (i_rst_n),
-      .i_cand_valid     (cand_valid),
-      .o_cand_ready     (cand_ready),
-      .i_cand           (cand_beat),
-      .o_verified_valid (verified_valid),
-      .i_verified_ready (verified_ready),
-      .o_verified       (verified_beat),
-      .i_table_req_valid(table_req_valid),
-      .i_table_req      (table_req),
-      .o_table_ack      (verifier_table_ack),
-      .o_table_rdata    (verifier_table_rdata)
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_cand_valid       (cand_valid),
+      .o_cand_ready       (cand_ready),
+      .i_cand             (cand_beat),
+      .o_verified_valid   (verified_valid),
+      .i_verified_ready   (verified_ready),
+      .o_verified         (verified_beat),
+      .i_table_req_valid  (table_req_valid),
+      .i_table_req        (table_req),
+      .o_table_ack        (verifier_table_ack),
+      .o_table_rdata      (verifier_table_rdata),
+      .o_table_chain_error(table_chain_error)
   );
 
   // Rule correlator and verdict builder

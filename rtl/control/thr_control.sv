@@ -45,7 +45,8 @@ module thr_control
 
     // Context memory errors
     input logic i_axi_read_error,
-    input logic i_axi_write_error
+    input logic i_axi_write_error,
+    input logic i_table_chain_error
 );
 
   // Register map
@@ -88,6 +89,7 @@ module thr_control
   localparam int ERR_AXI_WRITE = 1;
   localparam int ERR_TABLE_CMD = 2;
   localparam int ERR_SWAP = 3;
+  localparam int ERR_TABLE_CHAIN = 4;
 
   // Every table owner answers well inside this, so the limit only matters when
   // no unit owns a selector that table_depth() accepts. It frees the bus
@@ -433,12 +435,13 @@ module thr_control
 
   // Collect sticky errors
   always_comb begin
-    err_set                = '0;
-    err_set[ERR_AXI_READ]  = i_axi_read_error;
-    err_set[ERR_AXI_WRITE] = i_axi_write_error;
-    err_set[ERR_TABLE_CMD] = cmd_refused || (table_done && !i_table_ack);
-    err_set[ERR_SWAP]      = swap_refused;
-    err_clear              = '0;
+    err_set                  = '0;
+    err_set[ERR_AXI_READ]    = i_axi_read_error;
+    err_set[ERR_AXI_WRITE]   = i_axi_write_error;
+    err_set[ERR_TABLE_CMD]   = cmd_refused || (table_done && !i_table_ack);
+    err_set[ERR_SWAP]        = swap_refused;
+    err_set[ERR_TABLE_CHAIN] = i_table_chain_error;
+    err_clear                = '0;
     if (write_start && aw_addr_r == ADDR_ERR_STATUS) begin
       err_clear = w_data_r[ERR_W-1:0];
     end

@@ -18,7 +18,8 @@ module thr_verifier
     input  logic                          i_table_req_valid,
     input  table_req_t                    i_table_req,
     output logic                          o_table_ack,
-    output logic       [TABLE_DATA_W-1:0] o_table_rdata
+    output logic       [TABLE_DATA_W-1:0] o_table_rdata,
+    output logic                          o_table_chain_error
 );
 
   verified_beat_t marker;
@@ -61,8 +62,11 @@ module thr_verifier
     end
   end
 
-  assign o_table_ack   = table_ack_r;
+  assign o_table_ack = table_ack_r;
   assign o_table_rdata = '0;
+
+  // No bucket chain is walked yet
+  assign o_table_chain_error = 1'b0;
 
   // Inputs not used yet
   logic unused_inputs;
