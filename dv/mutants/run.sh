@@ -5,19 +5,13 @@ set -euo pipefail
 table=${MUTANTS_TABLE:-dv/mutants/mutants.tsv}
 enabled=${MUTANTS_ENABLED:-dv/mutants/enabled}
 out=${MUTANTS_BUILD:-build/mutants}
-killed=0
-survived=0
-broken=0
+jobs=${MUTANTS_JOBS:-$(($(nproc) / 2 > 0 ? $(nproc) / 2 : 1))}
+mkdir -p "$out"
 
-while IFS=$'\t' read -r id unit file line kind old new target; do
-  case $id in '#'* | id | '') continue ;; esac
-  if ! grep -qx "$unit" "$enabled"; then
-    echo "mutants: $id skipped, $unit not enabled"
-    continue
-  fi
-
-  # Apply the change to a copy of rtl/
-  dir=$out/$id
+# Apply one row to a copy of rtl/, build its test, then run it
+run_one() {
+  local id=$1 file=$2 line=$3 kind=$4 old=$5 new=$6 target=$7
+  local dir=$out/$id copy status=0
   rm -rf "$dir"
   mkdir -p "$dir"
   cp -r rtl "$dir/rtl"
@@ -31,34 +25,56 @@ while IFS=$'\t' read -r id unit file line kind old new target; do
       }
       { print }
       END { exit !found }' "$file" > "$copy.new"; then
-    echo "mutants: $id old text not found at $file:$line" >&2
-    exit 1
+    echo "missing" > "$dir/result"
+    echo "mutants: $id old text not found at $file:$line"
+    return
   fi
   mv "$copy.new" "$copy"
 
-  # Build and run the named test against the copy
   echo "mutants: $id $kind $file:$line, $target"
   if ! make -s "$target-build" RTL_DIR="$dir/rtl" BUILD="$dir/build" > "$dir/build.log" 2>&1; then
-    echo "mutants: $id no build"
-    broken=$((broken + 1))
+    echo "no build" > "$dir/result"
   else
     # A wall-clock time-out is no kill, only the testbench's own checks are
-    status=0
     timeout 900 make -s "$target" RTL_DIR="$dir/rtl" BUILD="$dir/build" > "$dir/test.log" 2>&1 \
       || status=$?
-    if [ "$status" -eq 0 ]; then
-      echo "mutants: $id survived"
-      survived=$((survived + 1))
-    elif [ "$status" -eq 124 ]; then
-      echo "mutants: $id timed out"
-      broken=$((broken + 1))
-    else
-      echo "mutants: $id killed"
-      killed=$((killed + 1))
-    fi
+    case $status in
+      0) echo "survived" > "$dir/result" ;;
+      124) echo "timed out" > "$dir/result" ;;
+      *) echo "killed" > "$dir/result" ;;
+    esac
   fi
-done < "$table"
+  echo "mutants: $id $(cat "$dir/result")"
+}
 
-echo "mutants: $killed killed, $survived survived, $broken no build or timed out"
-echo "$killed passed, $((survived + broken)) failed"
-[ $((survived + broken)) -eq 0 ]
+# Run the enabled rows, a few at a time
+ids=()
+while IFS=$'\t' read -r id unit file line kind old new target; do
+  case $id in '#'* | id | '') continue ;; esac
+  if ! grep -qx "$unit" "$enabled"; then
+    echo "mutants: $id skipped, $unit not enabled"
+    continue
+  fi
+  ids+=("$id")
+  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
+    wait -n || true
+  done
+  run_one "$id" "$file" "$line" "$kind" "$old" "$new" "$target" &
+done < "$table"
+wait
+
+# Count the results
+killed=0
+failed=0
+for id in "${ids[@]}"; do
+  result=$(cat "$out/$id/result" 2>/dev/null || echo "no result")
+  if [ "$result" = killed ]; then
+    killed=$((killed + 1))
+  else
+    echo "mutants: $id $result"
+    failed=$((failed + 1))
+  fi
+done
+echo "mutants: $killed killed of ${#ids[@]}"
+echo "$killed passed, $failed failed"
+[ "$failed" -eq 0 ]
