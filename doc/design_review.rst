@@ -149,3 +149,10 @@ Second review
      - Missed alert
      - The rebuild takes ceil(48 / beat bytes) cycles, two large and three small.
      - Not landed. Planned: swap at every tail start position in both builds.
+   * - G. Found by the pipeline Murphi model. A hits and pins entry 0, a short packet B
+       on index 2 misses and evicts entry 1, and in the same cycle C on index 1, one
+       cycle behind B, compares and hits entry 1, which now belongs to index 2.
+     - Wrong context
+     - The second lookup cycle forwards its allocation to the first, so C becomes a
+       miss (Flow context protocol, sections Cache entries and Counterexamples).
+     - ``make model`` (the planted fault without the bypass is caught). RTL not landed.
