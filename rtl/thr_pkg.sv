@@ -275,6 +275,7 @@ package thr_pkg;
   // Short-string events of one beat, or an end marker
   typedef struct packed {
     logic                                  is_end;
+    logic                                  bank;
     pkt_end_t                              pkt_end;
     logic [SHORT_EVENTS_PER_BEAT-1:0]      valid;
     string_event_t [SHORT_EVENTS_PER_BEAT-1:0] events;
@@ -301,6 +302,7 @@ package thr_pkg;
   // Confirmed events of one cycle, or an end marker
   typedef struct packed {
     logic                                     is_end;
+    logic                                     bank;
     logic [PKT_NUM_W-1:0]                     pkt_num;
     logic [VERIFIED_EVENTS_PER_BEAT-1:0]      valid;
     string_event_t [VERIFIED_EVENTS_PER_BEAT-1:0] events;

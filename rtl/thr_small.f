@@ -14,8 +14,29 @@ rtl/classifier/thr_classifier_range.sv
 rtl/classifier/thr_classifier_class.sv
 rtl/classifier/thr_classifier.sv
 rtl/flow/thr_flow.sv
+rtl/matcher/thr_matcher_pkg.sv
+rtl/matcher/thr_matcher_tail.sv
+rtl/matcher/thr_matcher_feed.sv
+rtl/matcher/thr_matcher_short.sv
+rtl/matcher/thr_matcher_hash.sv
+rtl/matcher/thr_matcher_bloom.sv
+rtl/matcher/thr_matcher_vector.sv
+rtl/matcher/thr_matcher_builder.sv
 rtl/matcher/thr_matcher.sv
+rtl/verifier/thr_verifier_pkg.sv
+rtl/verifier/thr_verifier_queue.sv
+rtl/verifier/thr_verifier_hash.sv
+rtl/verifier/thr_verifier_store.sv
+rtl/verifier/thr_verifier_compare.sv
+rtl/verifier/thr_verifier_lane.sv
+rtl/verifier/thr_verifier_merge.sv
 rtl/verifier/thr_verifier.sv
+rtl/correlator/thr_correlator_pkg.sv
+rtl/correlator/thr_correlator_short.sv
+rtl/correlator/thr_correlator_filter.sv
+rtl/correlator/thr_correlator_walker.sv
+rtl/correlator/thr_correlator_rules.sv
+rtl/correlator/thr_correlator_verdict.sv
 rtl/correlator/thr_correlator.sv
 rtl/egress/thr_egress.sv
 rtl/control/thr_control.sv

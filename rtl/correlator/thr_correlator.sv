@@ -1,9 +1,8 @@
-// Rule correlator and verdict builder
+// Rule correlator
 
-// Only the verdict builder is built so far: a packet closes when its class vector and
-// both end markers are in, and its verdict carries the parse and flow flags with no rule.
 module thr_correlator
   import thr_pkg::*;
+  import thr_correlator_pkg::*;
 (
     input logic i_clk,
     input logic i_rst_n,
@@ -33,81 +32,474 @@ module thr_correlator
     output logic       [TABLE_DATA_W-1:0] o_table_rdata
 );
 
-  logic     verdict_in_ready;
-  logic     close;
-  verdict_t verdict_in;
-  logic     table_ack_r;
+  localparam int REF_ADDR_W = $clog2(2 * STRINGS);
+  localparam int LIST_ADDR_W = LIST_ROW_W + 1;
+  localparam int RULE_ADDR_W = LOCAL_W + 1;
+  localparam int DRAIN_SLOTS = SHORT_EVENTS_PER_BEAT + FILTER_PORTS;
+  localparam int EXPANDER_W = $clog2(EXPANDERS);
 
-  // Close a packet when all three inputs are in
-  assign close = i_class_valid && i_short_valid && i_short.is_end && i_verified_valid
-              && i_verified.is_end && verdict_in_ready;
-  assign o_class_ready = close;
-  assign o_short_ready = close;
-  assign o_verified_ready = close;
+  // Short events and end records
+  logic         [SHORT_EVENTS_PER_BEAT-1:0]                 window_valid;
+  short_event_t [SHORT_EVENTS_PER_BEAT-1:0]                 window;
+  logic                                                     window_last;
+  logic         [       SHORT_WINDOW_W-1:0]                 window_taken;
+  logic                                                     info_valid;
+  pkt_end_t                                                 info_head;
+  logic                                                     info_pop;
 
-  // Build the verdict from the packet flags
-  always_comb begin
-    verdict_in                = '0;
-    verdict_in.not_inspected  = i_short.pkt_end.parse_flags.not_inspected;
-    verdict_in.unsupported    = i_short.pkt_end.parse_flags.unsupported;
-    verdict_in.fragment       = i_short.pkt_end.parse_flags.fragment;
-    verdict_in.length_error   = i_short.pkt_end.parse_flags.length_error;
-    verdict_in.truncated      = i_short.pkt_end.truncated;
-    verdict_in.mac_error      = i_short.pkt_end.mac_error;
-    verdict_in.new_flow       = i_short.pkt_end.flow_flags.new_flow;
-    verdict_in.gap            = i_short.pkt_end.flow_flags.gap;
-    verdict_in.retransmission = i_short.pkt_end.flow_flags.retransmission;
-    verdict_in.context_error  = i_short.pkt_end.flow_flags.context_error;
-    verdict_in.gen_bit        = i_short.pkt_end.gen[0];
-  end
+  // Filter and drain
+  logic                                                     vec_valid;
+  logic                                                     vec_ready;
+  pass_vec_t                                                vec_head;
+  logic         [         FILTER_PORTS-1:0]                 vec_taken_r;
+  logic         [         FILTER_PORTS-1:0]                 vec_taken_nxt;
+  logic         [           EXPANDER_W-1:0]                 next_expander_r;
+  logic         [           EXPANDER_W-1:0]                 next_expander_nxt;
+  logic                                                     bundle_valid;
+  logic                                                     bundle_ready;
+  logic                                                     bundle_close;
+  walk_event_t  [            EXPANDERS-1:0]                 bundle;
 
-  thr_skid #(
-      .WIDTH($bits(verdict_t))
-  ) u_verdict_skid (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(close),
-      .o_ready(verdict_in_ready),
-      .i_data (verdict_in),
-      .o_valid(o_verdict_valid),
-      .i_ready(i_verdict_ready),
-      .o_data (o_verdict)
+  // Walker lanes and rule banks
+  logic                                                     issue_ok;
+  list_read_t   [           LIST_BANKS-1:0]                 lane;
+  list_word_t   [           LIST_BANKS-1:0]                 lane_word;
+  logic         [            SUB_BANKS-1:0][LIST_BANKS-1:0] entry_push;
+  entry_t       [            SUB_BANKS-1:0][LIST_BANKS-1:0] entry;
+  logic         [            SUB_BANKS-1:0]                 sub_room;
+  logic         [            SUB_BANKS-1:0]                 fire_valid;
+  logic         [            SUB_BANKS-1:0]                 fire_ready;
+  fire_t        [            SUB_BANKS-1:0]                 fire;
+  rule_t        [            SUB_BANKS-1:0]                 rule_rdata;
+
+  // Table access
+  logic                                                     table_mine;
+  logic                                                     table_pending_r;
+  logic                                                     table_reading_r;
+  table_req_t                                               table_req_r;
+  logic                                                     op_write;
+  logic                                                     op_read;
+  logic                                                     is_string;
+  logic                                                     is_list;
+  logic                                                     is_rule;
+  logic         [           REF_ADDR_W-1:0]                 ref_addr;
+  list_ref_t                                                ref_wdata;
+  list_ref_t                                                ref_rdata;
+  window_t                                                  bounds_wdata;
+  window_t                                                  bounds_rdata;
+  logic         [          LIST_BANK_W-1:0]                 list_bank;
+  logic         [          LIST_ADDR_W-1:0]                 list_addr;
+  list_word_t                                               list_wdata;
+  list_word_t   [           LIST_BANKS-1:0]                 list_rdata;
+  logic         [                SUB_W-1:0]                 rule_sub;
+  logic         [          RULE_ADDR_W-1:0]                 rule_addr;
+  rule_t                                                    rule_wdata;
+  logic         [         TABLE_DATA_W-1:0]                 read_data;
+
+  // Queue short events by lane and end records by packet
+  thr_correlator_short u_short (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_short_valid (i_short_valid),
+      .o_short_ready (o_short_ready),
+      .i_short       (i_short),
+      .o_window_valid(window_valid),
+      .o_window      (window),
+      .o_window_last (window_last),
+      .i_taken       (window_taken),
+      .i_close       (bundle_close),
+      .o_info_valid  (info_valid),
+      .i_info_pop    (info_pop),
+      .o_info        (info_head)
   );
 
-  // Match stream stays idle
-  assign o_match_axis_tvalid = 1'b0;
-  assign o_match_axis_tdata  = '0;
-  assign o_match_axis_tlast  = 1'b1;
+  // Filter the confirmed Bloom-class events
+  thr_correlator_filter u_filter (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_beat_valid  (i_verified_valid),
+      .o_beat_ready  (o_verified_ready),
+      .i_beat        (i_verified),
+      .o_vec_valid   (vec_valid),
+      .i_vec_ready   (vec_ready),
+      .o_vec         (vec_head),
+      .i_table_write (op_write && is_string),
+      .i_table_read  (op_read && is_string),
+      .i_table_addr  (ref_addr),
+      .i_table_bounds(bounds_wdata),
+      .o_table_bounds(bounds_rdata)
+  );
 
-  // Acknowledge commands for the correlator tables, which are not stored yet
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      table_ack_r <= 1'b0;
-    end else begin
-      table_ack_r <= i_table_req_valid
-          && (i_table_req.table_id == TABLE_STRING || i_table_req.table_id == TABLE_RULE_LIST
-              || i_table_req.table_id == TABLE_RULE);
+  // Hand out up to one event per expander a cycle, short events first. Each stream gives
+  // the events of the packet being drained as they come, so neither waits for the other
+  // stream's end marker, and the packet closes once both ends are at the heads.
+  always_comb begin
+    logic [DRAIN_SLOTS-1:0] open;
+    logic [DRAIN_SLOTS-1:0] picked;
+    int                     slot;
+    logic [ EXPANDER_W-1:0] expander;
+    expander                        = '0;
+    open                            = '0;
+    picked                          = '0;
+    bundle                          = '0;
+    slot                            = 0;
+    vec_taken_nxt                   = vec_taken_r;
+    vec_ready                       = 1'b0;
+    window_taken                    = '0;
+    bundle_close                    = 1'b0;
+
+    open[SHORT_EVENTS_PER_BEAT-1:0] = window_valid;
+    if (vec_valid) begin
+      open[DRAIN_SLOTS-1:SHORT_EVENTS_PER_BEAT] = vec_head.pass & ~vec_taken_r;
+    end
+
+    for (int index = 0; index < DRAIN_SLOTS; index++) begin
+      if (open[index] && slot < EXPANDERS) begin
+        expander = EXPANDER_W'(slot) + next_expander_r;
+        picked[index] = 1'b1;
+        bundle[expander].valid = 1'b1;
+        if (index < SHORT_EVENTS_PER_BEAT) begin
+          bundle[expander].bank       = window[index].bank;
+          bundle[expander].event_data = window[index].event_data;
+        end else begin
+          bundle[expander].bank       = vec_head.bank;
+          bundle[expander].event_data = vec_head.events[index-SHORT_EVENTS_PER_BEAT];
+        end
+        slot++;
+      end
+    end
+    next_expander_nxt = next_expander_r;
+    if (bundle_ready) begin
+      next_expander_nxt = next_expander_r + EXPANDER_W'(slot);
+    end
+
+    // Close the packet with these events when both streams are at their end
+    if (window_last && vec_valid && vec_head.is_end && open == picked) begin
+      for (int k = 0; k < EXPANDERS; k++) begin
+        bundle[k].marker = 1'b1;
+      end
+    end
+
+    bundle_valid = picked != '0 || bundle[0].marker;
+    if (bundle_valid && bundle_ready) begin
+      vec_taken_nxt = vec_taken_r | picked[DRAIN_SLOTS-1:SHORT_EVENTS_PER_BEAT];
+      for (int k = 0; k < SHORT_EVENTS_PER_BEAT; k++) begin
+        if (picked[k]) begin
+          window_taken = window_taken + 1'b1;
+        end
+      end
+      bundle_close = bundle[0].marker;
+    end
+    if (bundle_ready && vec_valid && (bundle[0].marker || (!vec_head.is_end
+        && (vec_head.pass & ~vec_taken_nxt) == '0))) begin
+      vec_ready     = 1'b1;
+      vec_taken_nxt = '0;
     end
   end
 
-  assign o_table_ack   = table_ack_r;
-  assign o_table_rdata = '0;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      vec_taken_r     <= '0;
+      next_expander_r <= '0;
+    end else begin
+      vec_taken_r     <= vec_taken_nxt;
+      next_expander_r <= next_expander_nxt;
+    end
+  end
 
-  // Inputs not used yet
-  logic unused_inputs;
-  assign unused_inputs = ^{i_class_vec, i_short.valid, i_short.events, i_short.pkt_end.pkt_num,
-                           i_verified.valid, i_verified.events, i_verified.pkt_num,
-                           i_match_axis_tready, i_table_req};
+  // Walk the rule lists
+  thr_correlator_walker u_walker (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_event_valid(bundle_valid),
+      .o_event_ready(bundle_ready),
+      .i_event      (bundle),
+      .i_issue_ok   (issue_ok),
+      .o_lane       (lane),
+      .o_lane_word  (lane_word),
+      .i_ref_write  (op_write && is_string),
+      .i_ref_read   (op_read && is_string),
+      .i_ref_addr   (ref_addr),
+      .i_ref_data   (ref_wdata),
+      .o_ref_data   (ref_rdata),
+      .i_list_write (op_write && is_list),
+      .i_list_read  (op_read && is_list),
+      .i_list_bank  (list_bank),
+      .i_list_addr  (list_addr),
+      .i_list_data  (list_wdata),
+      .o_list_data  (list_rdata)
+  );
 
+  assign issue_ok = &sub_room;
+
+  // Route each column of a rule-list word to the bank of its rule
+  always_comb begin
+    entry_push = '0;
+    entry      = '0;
+    for (int l = 0; l < LIST_BANKS; l++) begin
+      for (int c = 0; c < RULE_COLUMNS; c++) begin
+        logic [SUB_W-1:0] sub;
+        sub = {lane_word[l][c].rule[1:0], 2'(c)};
+        if (lane[l].valid && lane_word[l][c].valid) begin
+          entry_push[sub][l]       = 1'b1;
+          entry[sub][l].valid      = 1'b1;
+          entry[sub][l].bank       = lane[l].bank;
+          entry[sub][l].local_rule = LOCAL_W'(lane_word[l][c].rule >> 2);
+          entry[sub][l].slot       = lane_word[l][c].slot;
+          entry[sub][l].end_pos    = lane[l].end_pos;
+        end
+      end
+      if (lane[l].marker) begin
+        for (int sub = 0; sub < SUB_BANKS; sub++) begin
+          entry_push[sub][l]   = 1'b1;
+          entry[sub][l].marker = 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar sub = 0; sub < SUB_BANKS; sub++) begin : g_rules
+    thr_correlator_rules #(
+        .SUB(sub)
+    ) u_rules (
+        .i_clk       (i_clk),
+        .i_rst_n     (i_rst_n),
+        .i_push      (entry_push[sub]),
+        .i_entry     (entry[sub]),
+        .o_room      (sub_room[sub]),
+        .o_fire_valid(fire_valid[sub]),
+        .i_fire_ready(fire_ready[sub]),
+        .o_fire      (fire[sub]),
+        .i_rule_write(op_write && is_rule && rule_sub == SUB_W'(sub)),
+        .i_rule_read (op_read && is_rule && rule_sub == SUB_W'(sub)),
+        .i_rule_addr (rule_addr),
+        .i_rule_data (rule_wdata),
+        .o_rule_data (rule_rdata[sub])
+    );
+  end
+
+  // Records and verdicts
+  thr_correlator_verdict u_verdict (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_fire_valid       (fire_valid),
+      .o_fire_ready       (fire_ready),
+      .i_fire             (fire),
+      .i_class_valid      (i_class_valid),
+      .o_class_ready      (o_class_ready),
+      .i_class_vec        (i_class_vec),
+      .i_info_valid       (info_valid),
+      .o_info_pop         (info_pop),
+      .i_info             (info_head),
+      .o_verdict_valid    (o_verdict_valid),
+      .i_verdict_ready    (i_verdict_ready),
+      .o_verdict          (o_verdict),
+      .o_match_axis_tvalid(o_match_axis_tvalid),
+      .i_match_axis_tready(i_match_axis_tready),
+      .o_match_axis_tdata (o_match_axis_tdata),
+      .o_match_axis_tlast (o_match_axis_tlast)
+  );
+
+  // Latch a command for the correlator tables
+  assign table_mine = i_table_req.table_id == TABLE_STRING
+                   || i_table_req.table_id == TABLE_RULE_LIST
+                   || i_table_req.table_id == TABLE_RULE;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      table_pending_r <= 1'b0;
+      table_reading_r <= 1'b0;
+    end else begin
+      table_pending_r <= i_table_req_valid && table_mine;
+      table_reading_r <= op_read;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_table_req_valid && table_mine) begin
+      table_req_r <= i_table_req;
+    end
+  end
+
+  // Write at once, or read in the next cycle by taking the port from traffic
+  assign op_write  = table_pending_r && table_req_r.write;
+  assign op_read   = table_pending_r && !table_req_r.write;
+  assign is_string = table_req_r.table_id == TABLE_STRING;
+  assign is_list   = table_req_r.table_id == TABLE_RULE_LIST;
+  assign is_rule   = table_req_r.table_id == TABLE_RULE;
+
+  // Place the entry in its RAMs
+  always_comb begin
+    ref_addr = table_req_r.bank
+        ? REF_ADDR_W'(table_req_r.index) + REF_ADDR_W'(STRINGS) : REF_ADDR_W'(table_req_r.index);
+    ref_wdata.pointer = table_req_r.data[RULE_LIST_W-1:0];
+    ref_wdata.count = table_req_r.data[16+:LIST_COUNT_W];
+    bounds_wdata.lo = table_req_r.data[32+:POS_W];
+    bounds_wdata.hi = table_req_r.data[48+:POS_W];
+
+    list_bank = table_req_r.index[LIST_BANK_W-1:0];
+    list_addr = {table_req_r.bank, table_req_r.index[RULE_LIST_W-1:LIST_BANK_W]};
+    for (int c = 0; c < RULE_COLUMNS; c++) begin
+      list_wdata[c].valid = table_req_r.data[16*c];
+      list_wdata[c].slot  = table_req_r.data[16*c+1+:2];
+      list_wdata[c].rule  = table_req_r.data[16*c+3+:COLUMN_RULE_W];
+    end
+
+    rule_sub                = table_req_r.index[SUB_W-1:0];
+    rule_addr               = {table_req_r.bank, table_req_r.index[RULE_ID_W-1:SUB_W]};
+    rule_wdata.valid        = table_req_r.data[0];
+    rule_wdata.mask         = table_req_r.data[1+:RULE_SLOTS];
+    rule_wdata.header_class = table_req_r.data[8+:CLASS_ID_W];
+    for (int s = 0; s < RULE_SLOTS; s++) begin
+      rule_wdata.windows[s].lo = table_req_r.data[32*(s+1)+:POS_W];
+      rule_wdata.windows[s].hi = table_req_r.data[32*(s+1)+16+:POS_W];
+    end
+  end
+
+  // Format the words read back
+  always_comb begin
+    list_word_t word;
+    rule_t      rule;
+    read_data = '0;
+    word      = list_rdata[list_bank];
+    rule      = rule_rdata[rule_sub];
+    if (is_string) begin
+      read_data[RULE_LIST_W-1:0]  = ref_rdata.pointer;
+      read_data[16+:LIST_COUNT_W] = ref_rdata.count;
+      read_data[32+:POS_W]        = bounds_rdata.lo;
+      read_data[48+:POS_W]        = bounds_rdata.hi;
+    end else if (is_list) begin
+      for (int c = 0; c < RULE_COLUMNS; c++) begin
+        read_data[16*c]                  = word[c].valid;
+        read_data[16*c+1+:2]             = word[c].slot;
+        read_data[16*c+3+:COLUMN_RULE_W] = word[c].rule;
+      end
+    end else if (is_rule) begin
+      read_data[0]             = rule.valid;
+      read_data[1+:RULE_SLOTS] = rule.mask;
+      read_data[8+:CLASS_ID_W] = rule.header_class;
+      for (int s = 0; s < RULE_SLOTS; s++) begin
+        read_data[32*(s+1)+:POS_W]    = rule.windows[s].lo;
+        read_data[32*(s+1)+16+:POS_W] = rule.windows[s].hi;
+      end
+    end
+  end
+
+  assign o_table_ack   = op_write || table_reading_r;
+  assign o_table_rdata = table_reading_r ? read_data : '0;
+
+
+  // Verible does not converge on properties that span lines, so they stay unformatted.
+  // verilog_format: off
 `ifndef SYNTHESIS
-  // The three inputs describe one packet
-  a_markers_in_step :
+  logic [PKT_NUM_W-1:0] closed_r;
+  logic [PKT_NUM_W-1:0] short_ends_r;
+  logic [PKT_NUM_W-1:0] verified_ends_r;
+  logic [PKT_NUM_W-1:0] last_record_r;
+  match_rec_t           record;
+  logic [PKT_NUM_W-1:0] newest_end_r;
+  logic [PKT_NUM_W-1:0] next_open_r;
+  logic                 verified_seen_r;
+  logic [PKT_NUM_W-1:0] verified_end_r;
+  logic [PKT_NUM_W-1:0] classes_r;
+  logic                 short_push;
+  logic                 short_open_r;
+  logic                 short_bank_r;
+  logic                 verified_open_r;
+  logic                 verified_bank_r;
+
+  assign record     = o_match_axis_tdata;
+  assign short_push = i_short_valid && o_short_ready;
+
+  // Remember whether a packet is open on each stream, and its bank
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      short_open_r    <= 1'b0;
+      verified_open_r <= 1'b0;
+    end else begin
+      if (short_push) begin
+        short_open_r <= !i_short.is_end;
+        short_bank_r <= i_short.bank;
+      end
+      if (i_verified_valid && o_verified_ready) begin
+        verified_open_r <= !i_verified.is_end;
+        verified_bank_r <= i_verified.bank;
+      end
+    end
+  end
+
+  // Remember the packet of the last record
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      last_record_r <= '0;
+    end else if (o_match_axis_tvalid && i_match_axis_tready) begin
+      last_record_r <= record.pkt_num;
+    end
+  end
+
+  // Remember the packet of the last verified end marker
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      verified_seen_r <= 1'b0;
+    end else if (i_verified_valid && o_verified_ready && i_verified.is_end) begin
+      verified_seen_r <= 1'b1;
+      verified_end_r  <= i_verified.pkt_num;
+    end
+  end
+
+  // Count packets at each boundary
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      closed_r        <= '0;
+      short_ends_r    <= '0;
+      verified_ends_r <= '0;
+      classes_r       <= '0;
+      next_open_r     <= '0;
+    end else begin
+      classes_r       <= classes_r + PKT_NUM_W'(i_class_valid && o_class_ready);
+      closed_r        <= closed_r + PKT_NUM_W'(o_verdict_valid && i_verdict_ready);
+      short_ends_r    <= short_ends_r + PKT_NUM_W'(short_push && i_short.is_end);
+      if (short_push && i_short.is_end) begin
+        newest_end_r <= i_short.pkt_end.pkt_num;
+        next_open_r  <= i_short.pkt_end.pkt_num + 1'b1;
+      end
+      verified_ends_r <= verified_ends_r
+          + PKT_NUM_W'(i_verified_valid && o_verified_ready && i_verified.is_end);
+    end
+  end
+
+  a_short_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_short_valid && !o_short_ready |=> i_short_valid && $stable(i_short));
+  a_verified_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_verified_valid && !o_verified_ready |=> i_verified_valid && $stable(i_verified));
+  a_packets_in_flight : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      32'(PKT_NUM_W'(short_ends_r - closed_r)) + 32'(short_open_r) <= PKTS_IN_FLIGHT);
+  a_short_never_held : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_short_valid |-> o_short_ready);
+  a_short_bank : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      short_push && short_open_r
+      |-> (i_short.is_end ? i_short.pkt_end.gen[0] : i_short.bank) == short_bank_r);
+  a_verified_bank : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_verified_valid && o_verified_ready && !i_verified.is_end && verified_open_r
+      |-> i_verified.bank == verified_bank_r);
+  a_verdict_after_inputs : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_verdict_valid && i_verdict_ready |-> closed_r != short_ends_r
+      && closed_r != verified_ends_r && closed_r != classes_r);
+  a_record_fields : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_match_axis_tvalid |-> record.reserved == '0 && 32'(record.rule_id) < RULES);
+  a_records_in_packet_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      close |-> (i_short.pkt_end.pkt_num == i_verified.pkt_num));
-  a_short_ends_only :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_short_valid |-> i_short.is_end);
-  a_verified_ends_only :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_verified_valid |-> i_verified.is_end);
+      o_match_axis_tvalid && i_match_axis_tready
+      |-> PKT_NUM_W'(record.pkt_num - last_record_r) <= PKT_NUM_W'(next_open_r - last_record_r));
+  a_verified_consecutive : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_verified_valid && o_verified_ready && i_verified.is_end && verified_seen_r
+      |-> i_verified.pkt_num == verified_end_r + 1'b1);
+  a_short_consecutive : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      short_push && i_short.is_end && short_ends_r != '0
+      |-> i_short.pkt_end.pkt_num == newest_end_r + 1'b1);
+  a_table_ack_once : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_table_ack |=> !o_table_ack);
 `endif
+  // verilog_format: on
 
 endmodule

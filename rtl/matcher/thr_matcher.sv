@@ -1,9 +1,8 @@
 // Window matcher
 
-// Only the packet framing is built so far: each packet's payload is consumed and closed
-// with an end marker on both event streams, and no string is searched.
 module thr_matcher
   import thr_pkg::*;
+  import thr_matcher_pkg::*;
 (
     input logic i_clk,
     input logic i_rst_n,
@@ -37,96 +36,239 @@ module thr_matcher
     output logic       [TABLE_DATA_W-1:0] o_table_rdata
 );
 
-  logic            short_in_ready;
-  logic            cand_in_ready;
-  logic            end_beat;
-  logic            end_fire;
-  short_beat_t     short_in;
-  candidate_beat_t cand_in;
-  logic            table_ack_r;
+  localparam int TAIL_QUEUE = 16;
 
-  // Close a packet on its last payload beat
-  assign end_beat        = i_desc_valid && i_payload_valid && i_payload.last;
-  assign end_fire        = end_beat && short_in_ready && cand_in_ready;
-  assign o_payload_ready = i_desc_valid && (!i_payload.last || (short_in_ready && cand_in_ready));
-  assign o_desc_ready    = end_fire;
+  logic                           advance;
+  logic                           short_accept;
+  logic                           build_accept;
 
-  // Build both end markers
-  always_comb begin
-    short_in                     = '0;
-    short_in.is_end              = 1'b1;
-    short_in.pkt_end.pkt_num     = i_desc.pkt_num;
-    short_in.pkt_end.gen         = i_desc.gen;
-    short_in.pkt_end.parse_flags = i_desc.parse_flags;
-    short_in.pkt_end.flow_flags  = i_desc.flow_flags;
-    short_in.pkt_end.mac_error   = i_payload.mac_error;
-    short_in.pkt_end.truncated   = i_payload.truncated;
-    cand_in                      = '0;
-    cand_in.is_end               = 1'b1;
-    cand_in.pkt_num              = i_desc.pkt_num;
-  end
+  logic                           restored_valid;
+  restored_t                      restored;
+  logic                           take;
+  logic                           alloc;
+  slot_t                          alloc_slot;
+  logic                           alloc_ready;
+  logic        [       SEQ_W-1:0] alloc_seq;
+  logic                           ring_read_valid;
+  logic        [       SEQ_W-1:0] ring_read_seq;
+  logic        [   HIT_VEC_W-1:0] ring_read_vec;
+  logic                           ring_write;
+  logic        [       SEQ_W-1:0] ring_write_seq;
+  logic        [   HIT_VEC_W-1:0] ring_write_vec;
 
-  thr_skid #(
-      .WIDTH($bits(short_beat_t))
-  ) u_short_skid (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(end_beat && cand_in_ready),
-      .o_ready(short_in_ready),
-      .i_data (short_in),
-      .o_valid(o_short_valid),
-      .i_ready(i_short_ready),
-      .o_data (o_short)
+  logic                           tail_push;
+  logic        [      TAIL_W-1:0] tail_push_data;
+  logic                           tail_push_ready;
+  logic                           tail_head_valid;
+  logic        [      TAIL_W-1:0] tail_head;
+  logic                           tail_pop;
+  logic        [             4:0] tail_count;
+
+  logic                           work_valid;
+  work_beat_t                     work;
+  logic                           hashed_valid;
+  hash_beat_t                     hashed;
+  logic                           hit_valid;
+  hit_beat_t                      hit;
+  logic                           build_valid;
+  build_beat_t                    build;
+
+  logic                           hash_ack;
+  logic        [TABLE_DATA_W-1:0] hash_rdata;
+  logic                           bloom_ack;
+  logic        [TABLE_DATA_W-1:0] bloom_rdata;
+  logic                           short_ack;
+  logic        [TABLE_DATA_W-1:0] short_rdata;
+
+  // Move the whole pipeline together
+  assign advance = short_accept && (!build_valid || build_accept);
+
+  // Restore tails and write them back
+  thr_matcher_tail u_tail (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_desc_valid      (i_desc_valid),
+      .o_desc_ready      (o_desc_ready),
+      .i_desc            (i_desc),
+      .o_tail_read_valid (o_tail_read_valid),
+      .i_tail_read_ready (i_tail_read_ready),
+      .o_tail_read_entry (o_tail_read_entry),
+      .i_tail_rsp_valid  (i_tail_rsp_valid),
+      .i_tail_rsp        (i_tail_rsp),
+      .o_tail_write_valid(o_tail_write_valid),
+      .i_tail_write_ready(i_tail_write_ready),
+      .o_tail_write      (o_tail_write),
+      .o_restored_valid  (restored_valid),
+      .o_restored        (restored),
+      .i_take            (take),
+      .i_alloc           (alloc),
+      .i_alloc_slot      (alloc_slot),
+      .o_alloc_ready     (alloc_ready),
+      .o_alloc_seq       (alloc_seq),
+      .i_vec_write       (ring_write),
+      .i_vec_write_seq   (ring_write_seq),
+      .i_vec_write_vec   (ring_write_vec),
+      .i_vec_read_seq    (ring_read_seq),
+      .o_vec_read_vec    (ring_read_vec)
   );
 
-  thr_skid #(
-      .WIDTH($bits(candidate_beat_t))
-  ) u_cand_skid (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(end_beat && short_in_ready),
-      .o_ready(cand_in_ready),
-      .i_data (cand_in),
-      .o_valid(o_cand_valid),
-      .i_ready(i_cand_ready),
-      .o_data (o_cand)
+  // Lay out tail and payload beats
+  thr_matcher_feed u_feed (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_advance        (advance),
+      .i_restored_valid (restored_valid),
+      .i_restored       (restored),
+      .o_take           (take),
+      .i_payload_valid  (i_payload_valid),
+      .o_payload_ready  (o_payload_ready),
+      .i_payload        (i_payload),
+      .o_alloc          (alloc),
+      .o_alloc_slot     (alloc_slot),
+      .i_alloc_ready    (alloc_ready),
+      .i_alloc_seq      (alloc_seq),
+      .o_tail_push      (tail_push),
+      .o_tail_push_data (tail_push_data),
+      .i_tail_push_ready(tail_push_ready),
+      .o_beat_valid     (work_valid),
+      .o_beat           (work)
   );
 
-  // Leave the tail arrays alone
-  assign o_tail_read_valid  = 1'b0;
-  assign o_tail_read_entry  = '0;
-  assign o_tail_write_valid = 1'b0;
-  assign o_tail_write       = '0;
+  // Carry each packet's tail bytes to the builder
+  thr_fifo #(
+      .DEPTH(TAIL_QUEUE),
+      .WIDTH(TAIL_W)
+  ) u_tail_queue (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(tail_push),
+      .o_ready(tail_push_ready),
+      .i_data (tail_push_data),
+      .o_valid(tail_head_valid),
+      .i_ready(tail_pop),
+      .o_data (tail_head),
+      .o_count(tail_count)
+  );
 
-  // Acknowledge commands for the matcher tables, which are not stored yet
+  // Compare short strings
+  thr_matcher_short u_short (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_advance        (advance),
+      .o_accept         (short_accept),
+      .i_beat_valid     (work_valid),
+      .i_beat           (work),
+      .o_short_valid    (o_short_valid),
+      .i_short_ready    (i_short_ready),
+      .o_short          (o_short),
+      .i_table_req_valid(i_table_req_valid),
+      .i_table_req      (i_table_req),
+      .o_table_ack      (short_ack),
+      .o_table_rdata    (short_rdata)
+  );
+
+  // Hash every window
+  thr_matcher_hash u_hash (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_advance        (advance),
+      .i_beat_valid     (work_valid),
+      .i_beat           (work),
+      .o_beat_valid     (hashed_valid),
+      .o_beat           (hashed),
+      .i_table_req_valid(i_table_req_valid),
+      .i_table_req      (i_table_req),
+      .o_table_ack      (hash_ack),
+      .o_table_rdata    (hash_rdata)
+  );
+
+  // Look the hashes up
+  thr_matcher_bloom u_bloom (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_advance        (advance),
+      .i_beat_valid     (hashed_valid),
+      .i_beat           (hashed),
+      .o_beat_valid     (hit_valid),
+      .o_beat           (hit),
+      .i_table_req_valid(i_table_req_valid),
+      .i_table_req      (i_table_req),
+      .o_table_ack      (bloom_ack),
+      .o_table_rdata    (bloom_rdata)
+  );
+
+  // Track the tail hit vector
+  thr_matcher_vector u_vector (
+      .i_clk                (i_clk),
+      .i_rst_n              (i_rst_n),
+      .i_advance            (advance),
+      .i_beat_valid         (hit_valid),
+      .i_beat               (hit),
+      .o_ring_read_seq_valid(ring_read_valid),
+      .o_ring_read_seq      (ring_read_seq),
+      .i_ring_read_vec      (ring_read_vec),
+      .o_ring_write         (ring_write),
+      .o_ring_write_seq     (ring_write_seq),
+      .o_ring_write_vec     (ring_write_vec),
+      .o_beat_valid         (build_valid),
+      .o_beat               (build)
+  );
+
+  // Turn hits into candidates
+  thr_matcher_builder u_builder (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_beat_valid(build_valid && advance),
+      .o_accept    (build_accept),
+      .i_beat      (build),
+      .i_tail      (tail_head),
+      .o_tail_pop  (tail_pop),
+      .o_cand_valid(o_cand_valid),
+      .i_cand_ready(i_cand_ready),
+      .o_cand      (o_cand)
+  );
+
+  // Merge table answers
+  assign o_table_ack   = hash_ack || bloom_ack || short_ack;
+  assign o_table_rdata = hash_rdata | bloom_rdata | short_rdata;
+
+  // Signals read only by the assertions
+  logic unused_inputs;
+  assign unused_inputs = ^{ring_read_valid, tail_count};
+
+  // verilog_format: off
+`ifndef SYNTHESIS
+  logic [15:0] packets_in_r;
+  logic [15:0] short_ends_r;
+  logic [15:0] cand_ends_r;
+
+  // Count packets in and end markers out
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      table_ack_r <= 1'b0;
+      packets_in_r <= '0;
+      short_ends_r <= '0;
+      cand_ends_r  <= '0;
     end else begin
-      table_ack_r <= i_table_req_valid
-          && (i_table_req.table_id == TABLE_H3_SEED || i_table_req.table_id == TABLE_SHORT
-              || (i_table_req.table_id >= TABLE_BLOOM_BASE
-                  && i_table_req.table_id < TABLE_BLOOM_BASE + 8'(BLOOM_CLASSES * BLOOM_HASHES)));
+      packets_in_r <= packets_in_r + 16'(o_payload_ready && i_payload_valid && i_payload.last);
+      short_ends_r <= short_ends_r + 16'(o_short_valid && i_short_ready && o_short.is_end);
+      cand_ends_r  <= cand_ends_r + 16'(o_cand_valid && i_cand_ready && o_cand.is_end);
     end
   end
 
-  assign o_table_ack   = table_ack_r;
-  assign o_table_rdata = '0;
+  a_tail_head_present :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) tail_pop |-> tail_head_valid);
 
-  // Inputs that the framing leaves unused
-  logic unused_inputs;
-  assign unused_inputs = ^{i_tail_read_ready, i_tail_rsp_valid, i_tail_rsp, i_tail_write_ready,
-                           i_desc.has_context, i_desc.entry, i_desc.carry, i_desc.advance,
-                           i_desc.inspect, i_payload.data, i_payload.count, i_table_req};
+  a_short_ends_behind :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    16'(packets_in_r - short_ends_r) <= 16'd64);
 
-`ifndef SYNTHESIS
-  // Payload beats only move under a descriptor
-  a_payload_under_desc :
+  a_cand_ends_behind :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) packets_in_r - cand_ends_r < 16'd64);
+
+  a_ring_read_in_use :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (i_payload_valid && o_payload_ready) |-> i_desc_valid);
-  a_end_markers_paired :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      end_fire |-> (short_in_ready && cand_in_ready));
+    ring_read_valid |-> SEQ_W'(alloc_seq - ring_read_seq) != '0);
 `endif
+  // verilog_format: on
 
 endmodule

@@ -1,0 +1,947 @@
+// Rule correlator unit testbench
+
+#include <algorithm>
+#include <cinttypes>
+#include <cmath>
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <deque>
+#include <map>
+#include <memory>
+#include <random>
+#include <set>
+#include <string>
+#include <type_traits>
+#include <vector>
+
+#include "Vthr_correlator.h"
+#include "thr_model.h"
+#include "thr_table_builder.h"
+#include "verilated.h"
+
+namespace {
+
+#ifdef THR_SMALL
+const thr::Build kBuild = thr::Build::small_build();
+const char* const kBuildName = "small";
+constexpr int kStringIdW = 10;
+#else
+const thr::Build kBuild = thr::Build::large();
+const char* const kBuildName = "large";
+constexpr int kStringIdW = 12;
+#endif
+
+constexpr int kPosW = 14;
+constexpr int kEventW = kStringIdW + kPosW;
+constexpr int kShortEvents = 4;
+const int kVerifiedEvents = 4 * kBuild.lanes;
+constexpr int kPktEndW = 58;
+constexpr uint64_t kWatchdogCycles = 200000;
+constexpr int kMaxAckLatency = 8;
+constexpr int kReportedFailures = 10;
+constexpr uint64_t kPacketsInFlight = 64;
+
+// Bit access for narrow and wide Verilator signals
+template <typename T>
+void put_bits(T& target, int lsb, int width, uint64_t value) {
+  for (int bit = 0; bit < width; ++bit) {
+    bool one = (value >> bit) & 1;
+    int at = lsb + bit;
+    if constexpr (std::is_integral_v<T>) {
+      if (one) target |= T(1) << at; else target &= ~(T(1) << at);
+    } else {
+      if (one) target[at / 32] |= 1u << (at % 32); else target[at / 32] &= ~(1u << (at % 32));
+    }
+  }
+}
+
+template <typename T>
+uint64_t get_bits(const T& source, int lsb, int width) {
+  uint64_t value = 0;
+  for (int bit = 0; bit < width; ++bit) {
+    int at = lsb + bit;
+    uint64_t one;
+    if constexpr (std::is_integral_v<T>) one = (uint64_t(source) >> at) & 1;
+    else one = (source[at / 32] >> (at % 32)) & 1;
+    value |= one << bit;
+  }
+  return value;
+}
+
+template <typename T>
+void clear_all(T& target, int width) {
+  for (int bit = 0; bit < width; bit += 32) put_bits(target, bit, std::min(32, width - bit), 0);
+}
+
+struct Event {
+  uint32_t id;
+  uint32_t end;
+};
+
+// Each beat carries the sequence number of its packet and the number of end markers of
+// the other stream that must have been delivered before it is driven
+struct ShortBeat {
+  bool is_end = false;
+  int bank = 0;
+  std::vector<Event> events;
+  uint64_t pkt_end = 0;
+  uint64_t seq = 0;
+  uint64_t after_verified_ends = 0;
+};
+
+struct VerifiedBeat {
+  bool is_end = false;
+  int bank = 0;
+  uint16_t pkt_num = 0;
+  std::vector<std::pair<int, Event>> events;  // (port, event)
+  uint64_t seq = 0;
+  uint64_t after_short_ends = 0;
+};
+
+struct Expected {
+  uint16_t pkt_num;
+  uint64_t verdict;
+  std::vector<uint32_t> rules;
+};
+
+// A string as loaded into both tables
+struct Loaded {
+  uint32_t id;
+  std::vector<uint8_t> bytes;
+  uint32_t lo;
+  uint32_t hi;
+};
+
+class Bench {
+ public:
+  explicit Bench(uint64_t seed) : rng_(seed), model_(kBuild) {
+    context_ = std::make_unique<VerilatedContext>();
+    top_ = std::make_unique<Vthr_correlator>(context_.get());
+    model_.set_ctrl(true, true);
+  }
+
+  void reset();
+  void tick();
+  bool load(const thr::RuleSet& set, int bank);
+  bool readback(int bank, int samples);
+  void send(const std::vector<uint8_t>& payload, bool tcp, uint32_t seq, uint16_t port,
+            uint8_t tcp_flags = 0x10);
+  bool drain(const char* name);
+  void check(bool ok, const std::string& what);
+  void swap_to(int bank);
+
+  int passed = 0;
+  int failed = 0;
+  int match_ready_percent = 100;
+  int input_valid_percent = 100;
+  bool dense_short = false;
+  uint64_t hold_match_until = 0;
+  // Release rules for the next packets sent, counted in packets from the one being sent
+  int short_end_lag = 0;
+  int short_lag = 0;
+  int verified_lag = 0;
+  uint64_t short_ends_delivered = 0;
+  uint64_t verified_ends_delivered = 0;
+  uint64_t most_short_ahead = 0;
+  uint64_t most_verified_ahead = 0;
+  uint64_t cycles() const { return cycle_; }
+  std::vector<uint64_t> verdict_cycles;
+  size_t verdicts_seen = 0;
+  uint64_t short_events = 0;
+  std::mt19937_64 rng_;
+  thr::Model model_;
+  std::vector<Loaded> loaded_[2];
+  uint32_t frames_sent = 0;
+
+ private:
+  void drive();
+  void sample();
+  std::vector<uint8_t> make_frame(const std::vector<uint8_t>& payload, bool tcp, uint32_t seq,
+                                  uint16_t port, uint8_t tcp_flags);
+
+  std::unique_ptr<VerilatedContext> context_;
+  std::unique_ptr<Vthr_correlator> top_;
+  uint64_t cycle_ = 0;
+  bool short_taken_ = false;
+  bool verified_taken_ = false;
+  bool class_taken_ = false;
+  std::deque<ShortBeat> short_q_;
+  std::deque<VerifiedBeat> verified_q_;
+  std::deque<std::vector<bool>> class_q_;
+  std::deque<Expected> expected_;
+  uint64_t packets_queued_ = 0;
+  std::map<uint16_t, std::vector<uint32_t>> records_;
+  std::map<uint16_t, std::vector<uint32_t>> want_records_;
+  size_t records_seen_ = 0;
+  size_t records_wanted_ = 0;
+  std::set<uint16_t> closed_records_;
+  int last_record_pkt_ = -1;
+  int reported_ = 0;
+};
+
+void Bench::check(bool ok, const std::string& what) {
+  if (ok) {
+    passed++;
+  } else {
+    failed++;
+    if (reported_++ < kReportedFailures) std::printf("FAIL %s\n", what.c_str());
+  }
+}
+
+void Bench::tick() {
+  top_->i_clk = 0;
+  top_->eval();
+  sample();
+  top_->i_clk = 1;
+  top_->eval();
+  cycle_++;
+  drive();
+  top_->eval();
+}
+
+void Bench::reset() {
+  top_->i_rst_n = 0;
+  top_->i_short_valid = 0;
+  top_->i_verified_valid = 0;
+  top_->i_class_valid = 0;
+  top_->i_table_req_valid = 0;
+  top_->i_verdict_ready = 1;
+  top_->i_match_axis_tready = 1;
+  for (int i = 0; i < 8; ++i) tick();
+  top_->i_rst_n = 1;
+  tick();
+}
+
+// Put the head of every queue on the ports
+void Bench::drive() {
+  std::uniform_int_distribution<int> percent(0, 99);
+  if (short_taken_) top_->i_short_valid = 0;
+  if (verified_taken_) top_->i_verified_valid = 0;
+  if (class_taken_) top_->i_class_valid = 0;
+  short_taken_ = verified_taken_ = class_taken_ = false;
+  top_->i_match_axis_tready = cycle_ >= hold_match_until && percent(rng_) < match_ready_percent;
+  top_->i_verdict_ready = percent(rng_) < 90;
+
+  // Keep at most the packets in flight ahead of the verdicts, as ingress credit does
+  auto may_drive_short = [&](const ShortBeat& beat) {
+    return beat.seq < verdicts_seen + kPacketsInFlight &&
+           verified_ends_delivered >= beat.after_verified_ends;
+  };
+  if (!top_->i_short_valid && !short_q_.empty() && may_drive_short(short_q_.front()) &&
+      percent(rng_) < input_valid_percent) {
+    const ShortBeat& beat = short_q_.front();
+    clear_all(top_->i_short, 2 + kPktEndW + kShortEvents * (1 + kEventW));
+    for (size_t i = 0; i < beat.events.size(); ++i) {
+      put_bits(top_->i_short, int(i) * kEventW, kPosW, beat.events[i].end);
+      put_bits(top_->i_short, int(i) * kEventW + kPosW, kStringIdW, beat.events[i].id);
+      put_bits(top_->i_short, kShortEvents * kEventW + int(i), 1, 1);
+    }
+    put_bits(top_->i_short, kShortEvents * (kEventW + 1), kPktEndW, beat.pkt_end);
+    put_bits(top_->i_short, kShortEvents * (kEventW + 1) + kPktEndW, 1, beat.bank);
+    put_bits(top_->i_short, kShortEvents * (kEventW + 1) + kPktEndW + 1, 1, beat.is_end);
+    top_->i_short_valid = 1;
+  }
+  if (!top_->i_verified_valid && !verified_q_.empty() &&
+      short_ends_delivered >= verified_q_.front().after_short_ends &&
+      percent(rng_) < input_valid_percent) {
+    const VerifiedBeat& beat = verified_q_.front();
+    clear_all(top_->i_verified, 18 + kVerifiedEvents * (1 + kEventW));
+    for (const auto& [port, event] : beat.events) {
+      put_bits(top_->i_verified, port * kEventW, kPosW, event.end);
+      put_bits(top_->i_verified, port * kEventW + kPosW, kStringIdW, event.id);
+      put_bits(top_->i_verified, kVerifiedEvents * kEventW + port, 1, 1);
+    }
+    put_bits(top_->i_verified, kVerifiedEvents * (kEventW + 1), 16, beat.pkt_num);
+    put_bits(top_->i_verified, kVerifiedEvents * (kEventW + 1) + 16, 1, beat.bank);
+    put_bits(top_->i_verified, kVerifiedEvents * (kEventW + 1) + 17, 1, beat.is_end);
+    top_->i_verified_valid = 1;
+  }
+  if (!top_->i_class_valid && !class_q_.empty()) {
+    const auto& vec = class_q_.front();
+    clear_all(top_->i_class_vec, kBuild.header_classes);
+    for (int c = 0; c < kBuild.header_classes; ++c) put_bits(top_->i_class_vec, c, 1, vec[c]);
+    top_->i_class_valid = 1;
+  }
+}
+
+// Observe the transfers of the cycle that is ending
+void Bench::sample() {
+  short_taken_ = top_->i_short_valid && top_->o_short_ready;
+  verified_taken_ = top_->i_verified_valid && top_->o_verified_ready;
+  class_taken_ = top_->i_class_valid && top_->o_class_ready;
+  check(!top_->i_short_valid || top_->o_short_ready, "short stream held by the correlator");
+  if (short_taken_) {
+    short_ends_delivered += short_q_.front().is_end;
+    short_q_.pop_front();
+  }
+  if (verified_taken_) {
+    verified_ends_delivered += verified_q_.front().is_end;
+    verified_q_.pop_front();
+  }
+  if (short_ends_delivered > verified_ends_delivered)
+    most_short_ahead = std::max(most_short_ahead, short_ends_delivered - verified_ends_delivered);
+  else
+    most_verified_ahead =
+        std::max(most_verified_ahead, verified_ends_delivered - short_ends_delivered);
+  if (class_taken_) class_q_.pop_front();
+  if (top_->o_match_axis_tvalid && top_->i_match_axis_tready) {
+    uint32_t data = top_->o_match_axis_tdata;
+    uint16_t pkt = data & 0xFFFF;
+    uint32_t rule = (data >> 16) & 0xFFF;
+    check((data >> 28) == 0 && top_->o_match_axis_tlast, "match record reserved bits or tlast");
+    check(closed_records_.count(pkt) == 0,
+          "record of packet " + std::to_string(pkt) + " after a record of a later packet");
+    if (last_record_pkt_ >= 0 && last_record_pkt_ != pkt) closed_records_.insert(uint16_t(last_record_pkt_));
+    last_record_pkt_ = pkt;
+    records_[pkt].push_back(rule);
+    records_seen_++;
+  }
+  if (top_->o_verdict_valid && top_->i_verdict_ready) {
+    uint64_t verdict = top_->o_verdict;
+    if (expected_.empty()) {
+      check(false, "verdict with no packet outstanding");
+    } else {
+      const Expected& want = expected_.front();
+      if (verdict != want.verdict) {
+        thr::Verdict got = thr::Verdict::unpack(verdict), exp = thr::Verdict::unpack(want.verdict);
+        check(false, "packet " + std::to_string(want.pkt_num) + " verdict " +
+                         std::to_string(got.rule_count) + " rules (" +
+                         std::to_string(got.rule_ids[0]) + "," + std::to_string(got.rule_ids[1]) +
+                         "," + std::to_string(got.rule_ids[2]) + ") flags " +
+                         std::to_string(verdict >> 49) + ", expected " +
+                         std::to_string(exp.rule_count) + " (" + std::to_string(exp.rule_ids[0]) +
+                         "," + std::to_string(exp.rule_ids[1]) + "," +
+                         std::to_string(exp.rule_ids[2]) + ") flags " +
+                         std::to_string(want.verdict >> 49));
+      } else {
+        check(true, "");
+      }
+      expected_.pop_front();
+    }
+    verdicts_seen++;
+    verdict_cycles.push_back(cycle_);
+  }
+}
+
+// Write one bank of the correlator tables and the model's copy of every table
+bool Bench::load(const thr::RuleSet& set, int bank) {
+  std::mt19937_64 table_rng(rng_());
+  thr::BuiltTables built = thr::build_tables(kBuild, set, table_rng);
+  if (!built.ok) {
+    check(false, "table build: " + built.error);
+    return false;
+  }
+  swap_to(bank ^ 1);
+  for (const thr::TableEntry& entry : built.image) {
+    model_.table_write(entry.table, entry.index, entry.words);
+    if (entry.table != thr::kTableString && entry.table != thr::kTableRuleList &&
+        entry.table != thr::kTableRule)
+      continue;
+    clear_all(top_->i_table_req, 2 + 8 + 16 + 32 * thr::kTableWords);
+    for (int word = 0; word < thr::kTableWords; ++word)
+      put_bits(top_->i_table_req, 32 * word, 32, entry.words[word]);
+    put_bits(top_->i_table_req, 32 * thr::kTableWords, 16, entry.index);
+    put_bits(top_->i_table_req, 32 * thr::kTableWords + 16, 8, entry.table);
+    put_bits(top_->i_table_req, 32 * thr::kTableWords + 24, 1, bank);
+    put_bits(top_->i_table_req, 32 * thr::kTableWords + 25, 1, 1);
+    top_->i_table_req_valid = 1;
+    tick();
+    top_->i_table_req_valid = 0;
+    int wait = 0;
+    while (!top_->o_table_ack && wait < kMaxAckLatency) {
+      tick();
+      wait++;
+    }
+    if (!top_->o_table_ack) {
+      check(false, "no acknowledgement of a table write");
+      return false;
+    }
+    tick();
+  }
+  loaded_[bank].clear();
+  for (size_t i = 0; i < set.strings.size(); ++i)
+    loaded_[bank].push_back(
+        {built.string_ids[i], set.strings[i].bytes, set.strings[i].lo, set.strings[i].hi});
+  return true;
+}
+
+// Make the model stamp packets with a generation of this bank
+void Bench::swap_to(int bank) {
+  if (!model_.gen_valid() || int(model_.gen_number() & 1) != bank) model_.swap();
+  if (int(model_.gen_number() & 1) != bank) model_.swap();
+}
+
+// Read entries back and compare them with what was written
+bool Bench::readback(int bank, int samples) {
+  const uint8_t tables[3] = {thr::kTableString, thr::kTableRuleList, thr::kTableRule};
+  const uint32_t sizes[3] = {uint32_t(kBuild.strings()), uint32_t(kBuild.rule_list_words),
+                             uint32_t(kBuild.rules)};
+  bool ok = true;
+  for (int n = 0; n < samples; ++n) {
+    int which = n % 3;
+    uint32_t index = std::uniform_int_distribution<uint32_t>(0, sizes[which] - 1)(rng_);
+    clear_all(top_->i_table_req, 2 + 8 + 16 + 32 * thr::kTableWords);
+    put_bits(top_->i_table_req, 32 * thr::kTableWords, 16, index);
+    put_bits(top_->i_table_req, 32 * thr::kTableWords + 16, 8, tables[which]);
+    put_bits(top_->i_table_req, 32 * thr::kTableWords + 24, 1, bank);
+    top_->i_table_req_valid = 1;
+    tick();
+    top_->i_table_req_valid = 0;
+    int wait = 0;
+    while (!top_->o_table_ack && wait < kMaxAckLatency) {
+      tick();
+      wait++;
+    }
+    thr::TableWords want = model_.bank(bank).read(tables[which], index);
+    bool same = top_->o_table_ack;
+    for (int word = 0; word < thr::kTableWords; ++word)
+      same = same && get_bits(top_->o_table_rdata, 32 * word, 32) == want[word];
+    ok = ok && same;
+    check(same, "read back table " + std::to_string(tables[which]) + " entry " +
+                    std::to_string(index));
+    tick();
+  }
+  return ok;
+}
+
+std::vector<uint8_t> Bench::make_frame(const std::vector<uint8_t>& payload, bool tcp,
+                                       uint32_t seq, uint16_t port, uint8_t tcp_flags) {
+  std::vector<uint8_t> frame = {0x02, 0, 0, 0, 0, 2, 0x02, 0, 0, 0, 0, 1, 0x08, 0x00};
+  size_t l4 = tcp ? 20 : 8;
+  size_t ip_len = 20 + l4 + payload.size();
+  uint8_t ip[20] = {0x45, 0, uint8_t(ip_len >> 8), uint8_t(ip_len), 0, 0, 0x40, 0,
+                    64,   uint8_t(tcp ? 6 : 17), 0, 0, 10, 0, 0, 1, 10, 0, 0, 2};
+  frame.insert(frame.end(), ip, ip + 20);
+  uint8_t src[2] = {uint8_t(port >> 8), uint8_t(port)};
+  frame.insert(frame.end(), src, src + 2);
+  frame.push_back(0);
+  frame.push_back(80);
+  if (tcp) {
+    uint8_t rest[16] = {uint8_t(seq >> 24), uint8_t(seq >> 16), uint8_t(seq >> 8), uint8_t(seq),
+                        0, 0, 0, 0, 0x50, tcp_flags, 0xFF, 0xFF, 0, 0, 0, 0};
+    frame.insert(frame.end(), rest, rest + 16);
+  } else {
+    size_t udp_len = 8 + payload.size();
+    uint8_t rest[4] = {uint8_t(udp_len >> 8), uint8_t(udp_len), 0, 0};
+    frame.insert(frame.end(), rest, rest + 4);
+  }
+  frame.insert(frame.end(), payload.begin(), payload.end());
+  return frame;
+}
+
+// Run one packet through the model, then queue its events as the matcher and verifiers would
+void Bench::send(const std::vector<uint8_t>& payload, bool tcp, uint32_t seq, uint16_t port,
+                 uint8_t tcp_flags) {
+  std::vector<uint8_t> frame = make_frame(payload, tcp, seq, port, tcp_flags);
+  thr::ParseResult parse = thr::parse_frame(frame, false, true);
+  uint32_t index = thr::flow_crc32(parse.header) & ((1u << kBuild.flow_index_w) - 1);
+  auto context = model_.context_bytes(index);
+  thr::PacketResult result = model_.process(frame, false);
+  const int bank = int(result.gen & 1);
+  frames_sent++;
+
+  // Tail in front of the payload when the packet carries one
+  std::vector<uint8_t> stream;
+  if (result.carried) {
+    uint32_t tail_len = context[56];
+    for (uint32_t i = 0; i < tail_len; ++i) stream.push_back(context[127 - tail_len + i]);
+  }
+  const long tail_len = long(stream.size());
+  stream.insert(stream.end(), result.parse.payload.begin(), result.parse.payload.end());
+
+  // Every occurrence of every loaded string by exact search
+  std::vector<std::vector<Event>> bloom;
+  std::vector<Event> shorts;
+  std::vector<std::pair<uint32_t, uint32_t>> first_events;
+  if (!result.parse.not_inspected) {
+    for (const Loaded& string : loaded_[bank]) {
+      std::vector<Event> hits;
+      const long length = long(string.bytes.size());
+      for (long start = 0; start + length <= long(stream.size()); ++start) {
+        long end = start - tail_len + length - 1;
+        if (end < 0) continue;
+        if (std::equal(string.bytes.begin(), string.bytes.end(), stream.begin() + start))
+          hits.push_back({string.id, uint32_t(end)});
+      }
+      for (const Event& hit : hits) {
+        if (hit.end < string.lo) continue;
+        if (hit.end <= string.hi) first_events.push_back({string.id, hit.end});
+        break;
+      }
+      if (string.id >= uint32_t(kBuild.short_id_base())) {
+        for (const Event& hit : hits) {
+          if (hit.end < string.lo) continue;
+          if (hit.end <= string.hi) shorts.push_back(hit);
+          break;
+        }
+      } else if (!hits.empty()) {
+        bloom.push_back(hits);
+      }
+    }
+  }
+  std::sort(first_events.begin(), first_events.end());
+  check(first_events == result.events,
+        "own search and model disagree on the events of packet " + std::to_string(result.pkt_num));
+
+  // End record
+  const thr::Verdict& v = result.verdict;
+  uint64_t pkt_end = 0;
+  pkt_end |= uint64_t(v.mac_error) << 1 | uint64_t(v.truncated);
+  pkt_end |= uint64_t(v.context_error) << 2 | uint64_t(v.retransmission) << 3 |
+             uint64_t(v.gap) << 4 | uint64_t(v.new_flow) << 5;
+  pkt_end |= uint64_t(v.length_error) << 6 | uint64_t(v.fragment) << 7 |
+             uint64_t(v.unsupported) << 8 | uint64_t(v.not_inspected) << 9;
+  pkt_end |= uint64_t(result.gen) << 10 | uint64_t(result.pkt_num) << 42;
+
+  // Short events in position order, one to four a beat
+  std::sort(shorts.begin(), shorts.end(), [](const Event& a, const Event& b) { return a.end < b.end; });
+  short_events += shorts.size();
+  const uint64_t order = packets_queued_++;
+  const uint64_t short_release = short_lag > 0 ? order + short_lag : 0;
+  const uint64_t end_release = std::max<uint64_t>(short_release, short_end_lag > 0 ? order + short_end_lag : 0);
+  const uint64_t verified_release = verified_lag > 0 ? order + verified_lag : 0;
+  for (size_t i = 0; i < shorts.size();) {
+    ShortBeat beat;
+    beat.bank = bank;
+    beat.seq = order;
+    beat.after_verified_ends = short_release;
+    size_t take = dense_short ? kShortEvents
+                              : std::uniform_int_distribution<size_t>(1, kShortEvents)(rng_);
+    const uint32_t payload_beat = shorts[i].end / uint32_t(kBuild.beat_bytes);
+    for (; take > 0 && i < shorts.size(); --take) {
+      if (dense_short && shorts[i].end / uint32_t(kBuild.beat_bytes) != payload_beat) break;
+      beat.events.push_back(shorts[i++]);
+    }
+    short_q_.push_back(beat);
+  }
+  // The bank bit of an end marker is free, so drive it at random
+  ShortBeat end;
+  end.is_end = true;
+  end.bank = int(rng_() & 1);
+  end.pkt_end = pkt_end;
+  end.seq = order;
+  end.after_verified_ends = end_release;
+  short_q_.push_back(end);
+
+  // Bloom-class occurrences, each string in order, strings interleaved
+  std::vector<size_t> next(bloom.size(), 0);
+  size_t left = 0;
+  for (const auto& hits : bloom) left += hits.size();
+  while (left > 0) {
+    VerifiedBeat beat;
+    beat.pkt_num = result.pkt_num;
+    beat.bank = bank;
+    beat.seq = order;
+    beat.after_short_ends = verified_release;
+    int want = std::uniform_int_distribution<int>(1, kVerifiedEvents)(rng_);
+    std::vector<int> ports(kVerifiedEvents);
+    for (int p = 0; p < kVerifiedEvents; ++p) ports[p] = p;
+    std::shuffle(ports.begin(), ports.end(), rng_);
+    for (int n = 0; n < want && left > 0; ++n) {
+      size_t s = std::uniform_int_distribution<size_t>(0, bloom.size() - 1)(rng_);
+      while (next[s] == bloom[s].size()) s = (s + 1) % bloom.size();
+      beat.events.push_back({ports[n], bloom[s][next[s]++]});
+      left--;
+    }
+    verified_q_.push_back(beat);
+  }
+  VerifiedBeat vend;
+  vend.is_end = true;
+  vend.bank = int(rng_() & 1);
+  vend.pkt_num = result.pkt_num;
+  vend.seq = order;
+  vend.after_short_ends = verified_release;
+  verified_q_.push_back(vend);
+
+  class_q_.push_back(result.parse.not_inspected
+                         ? std::vector<bool>(kBuild.header_classes, false)
+                         : thr::class_vector(kBuild, model_.bank(bank), result.parse.header));
+  expected_.push_back({result.pkt_num, result.verdict.pack(), result.rules});
+  want_records_[result.pkt_num] = result.rules;
+  records_wanted_ += result.rules.size();
+}
+
+// Run until every packet has its verdict, then compare the records
+bool Bench::drain(const char* name) {
+  // Packets behind the last one sent would never come, so no beat waits beyond it
+  for (ShortBeat& beat : short_q_)
+    beat.after_verified_ends = std::min(beat.after_verified_ends, packets_queued_);
+  for (VerifiedBeat& beat : verified_q_)
+    beat.after_short_ends = std::min(beat.after_short_ends, packets_queued_);
+  uint64_t start = cycle_;
+  while ((!expected_.empty() || !short_q_.empty() || !verified_q_.empty() ||
+          records_seen_ < records_wanted_) &&
+         cycle_ - start < kWatchdogCycles)
+    tick();
+  for (int i = 0; i < 64; ++i) tick();
+  if (!expected_.empty() || records_seen_ < records_wanted_) {
+    check(false, std::string(name) + ": watchdog expired with " +
+                     std::to_string(expected_.size()) + " verdicts and " +
+                     std::to_string(records_wanted_ - records_seen_) + " records outstanding");
+    return false;
+  }
+
+  // Every fired rule exactly once, nothing else
+  for (auto& [pkt, want] : want_records_) {
+    std::vector<uint32_t> got = records_[pkt];
+    std::sort(got.begin(), got.end());
+    check(got == want, std::string(name) + ": records of packet " + std::to_string(pkt) + ", " +
+                           std::to_string(got.size()) + " against " +
+                           std::to_string(want.size()) + " expected");
+  }
+  check(records_seen_ == records_wanted_, std::string(name) + ": record total");
+  records_.clear();
+  want_records_.clear();
+  closed_records_.clear();
+  last_record_pkt_ = -1;
+  records_seen_ = records_wanted_ = 0;
+  return true;
+}
+
+}  // namespace
+
+namespace {
+
+std::vector<uint8_t> text(const std::string& value) { return {value.begin(), value.end()}; }
+
+std::vector<uint8_t> random_bytes(std::mt19937_64& rng, size_t count) {
+  std::vector<uint8_t> bytes(count);
+  for (uint8_t& byte : bytes) byte = uint8_t(rng());
+  return bytes;
+}
+
+// Filler that none of the directed strings can match
+std::vector<uint8_t> filler(size_t count) { return std::vector<uint8_t>(count, '.'); }
+
+std::vector<uint8_t> join(std::initializer_list<std::vector<uint8_t>> parts) {
+  std::vector<uint8_t> out;
+  for (const auto& part : parts) out.insert(out.end(), part.begin(), part.end());
+  return out;
+}
+
+thr::RuleSet base_set() {
+  thr::RuleSet set;
+  thr::ClassSpec never;
+  never.valid = false;
+  set.classes = {thr::ClassSpec{}, never};
+  return set;
+}
+
+// Strings and rules for the directed cases
+thr::RuleSet directed_set() {
+  thr::RuleSet set = base_set();
+  const uint32_t kAny = 16383;
+  set.strings = {
+      {text("Q"), 0, kAny},                    // 0
+      {text("zy"), 0, kAny},                   // 1
+      {text("hello"), 0, kAny},                // 2
+      {text("worldwide"), 0, kAny},            // 3
+      {text("0123456789abcdefXYZ"), 0, kAny},  // 4
+      {text("abcd"), 10, 20},                  // 5
+      {text("abcd"), 0, 5},                    // 6
+      {text("tailspan1"), 0, kAny},            // 7
+      {text("tailspan1"), 20, 40},             // 8
+      {text("ab"), 3, 8},                      // 9
+  };
+  auto rule = [&](uint32_t id, uint32_t cls, std::vector<uint32_t> strings) {
+    thr::RuleSpec spec{id, cls, {}};
+    for (uint32_t s : strings)
+      spec.slots.push_back({s, set.strings[s].lo, set.strings[s].hi});
+    set.rules.push_back(spec);
+  };
+  rule(0, 0, {2});
+  rule(1, 0, {2, 3});
+  rule(2, 0, {2, 3, 4});
+  rule(3, 0, {2, 3, 4, 0});
+  rule(4, 0, {5});
+  rule(5, 0, {6});
+  rule(6, 0, {7});
+  rule(7, 0, {8});
+  for (uint32_t id = 8; id < 16; ++id) rule(id, 0, {0});
+  rule(16, 1, {2});
+  rule(17, 0, {9});
+  rule(18, 0, {0, 1});
+  rule(uint32_t(kBuild.rules - 1), 0, {3, 1});
+  return set;
+}
+
+// Strings of one repeated byte, so a run of it hits at every offset in every class
+thr::RuleSet every_offset_set() {
+  thr::RuleSet set = base_set();
+  const uint32_t kAny = 16383;
+  auto run = [](size_t length) { return std::vector<uint8_t>(length, 'a'); };
+  set.strings = {
+      {run(1), 0, kAny},    // 0
+      {run(2), 0, kAny},    // 1
+      {run(4), 0, kAny},    // 2
+      {run(7), 0, kAny},    // 3
+      {run(8), 0, kAny},    // 4
+      {run(15), 0, kAny},   // 5
+      {run(16), 0, kAny},   // 6
+      {run(64), 0, kAny},   // 7
+      {run(4), 100, 200},   // 8
+      {run(16), 5000, kAny} // 9
+  };
+  auto rule = [&](uint32_t id, std::vector<uint32_t> strings) {
+    thr::RuleSpec spec{id, 0, {}};
+    for (uint32_t s : strings) spec.slots.push_back({s, set.strings[s].lo, set.strings[s].hi});
+    set.rules.push_back(spec);
+  };
+  rule(0, {2});
+  rule(1, {0, 4});
+  rule(2, {6, 1});
+  rule(3, {7, 8});
+  rule(4, {5, 3, 0, 7});
+  rule(5, {9});
+  rule(6, {9, 8});
+  return set;
+}
+
+// Every rule names one or two of sixteen one-byte strings
+thr::RuleSet all_fire_set() {
+  thr::RuleSet set = base_set();
+  for (int s = 0; s < 16; ++s) set.strings.push_back({{uint8_t('A' + s)}, 0, 16383});
+  for (int id = 0; id < kBuild.rules; ++id) {
+    thr::RuleSpec spec{uint32_t(id), 0, {}};
+    spec.slots.push_back({uint32_t(id % 16), 0, 16383});
+    if (id % 3 == 0) spec.slots.push_back({uint32_t((id / 16 + 1 + id) % 16), 0, 16383});
+    if (spec.slots.size() == 2 && spec.slots[0].string_index == spec.slots[1].string_index)
+      spec.slots.pop_back();
+    set.rules.push_back(spec);
+  }
+  return set;
+}
+
+// Full tables with every short string one byte long
+thr::RuleSet one_byte_set(std::mt19937_64& rng) {
+  thr::RuleSet set = thr::full_rule_set(kBuild, rng);
+  std::vector<uint8_t> bytes(256);
+  for (int b = 0; b < 256; ++b) bytes[b] = uint8_t(b);
+  std::shuffle(bytes.begin(), bytes.end(), rng);
+  int next = 0;
+  for (auto& string : set.strings)
+    if (string.bytes.size() <= 3) string.bytes = {bytes[next++]};
+  return set;
+}
+
+// Two strings a rule, and each string's rules all in one column, so each pair fills a word
+thr::RuleSet worst_spread_set(std::mt19937_64& rng) {
+  thr::RuleSet set = thr::full_rule_set(kBuild, rng);
+  const uint32_t strings = uint32_t(set.strings.size());
+  for (auto& rule : set.rules) {
+    uint32_t column = rule.rule_id % 4;
+    rule.slots.clear();
+    std::set<uint32_t> chosen;
+    while (chosen.size() < 2) {
+      uint32_t s = std::uniform_int_distribution<uint32_t>(0, strings / 4 - 1)(rng) * 4 + column;
+      chosen.insert(s);
+    }
+    for (uint32_t s : chosen) rule.slots.push_back({s, 0, 16383});
+  }
+  return set;
+}
+
+// Payload bytes of a frame of this length
+size_t payload_of(size_t frame_len) { return frame_len - 14 - 20 - 8; }
+
+struct Figure {
+  std::string name;
+  double cycles_per_packet;
+  double beats_per_packet;
+};
+
+double measure(Bench& bench, const char* name, size_t frame_len, int packets) {
+  bench.drain(name);
+  bench.dense_short = true;
+  bench.verdict_cycles.clear();
+  for (int n = 0; n < packets; ++n)
+    bench.send(random_bytes(bench.rng_, payload_of(frame_len)), false, 0, 1000);
+  bench.drain(name);
+  const auto& at = bench.verdict_cycles;
+  const size_t skip = at.size() / 10;
+  double per = double(at.back() - at[skip]) / double(at.size() - 1 - skip);
+  bench.dense_short = false;
+  return per;
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  Verilated::commandArgs(argc, argv);
+  uint64_t seed = 1;
+  for (int i = 1; i < argc; ++i) {
+    std::string arg = argv[i];
+    if (arg.rfind("+seed=", 0) == 0) seed = std::stoull(arg.substr(6));
+  }
+  std::printf("correlator %s build, seed %" PRIu64 "\n", kBuildName, seed);
+  Bench bench(seed);
+  bench.reset();
+  std::vector<Figure> figures;
+  const double beat = kBuild.beat_bytes;
+
+  // Directed cases in bank 0, full tables in bank 1
+  std::printf("loading directed tables into bank 0\n");
+  if (!bench.load(directed_set(), 0)) return 1;
+  bench.readback(0, 30);
+  std::printf("loading full tables into bank 1\n");
+  std::mt19937_64 table_rng(seed * 7 + 1);
+  thr::RuleSet full = thr::full_rule_set(kBuild, table_rng);
+  if (!bench.load(full, 1)) return 1;
+  bench.readback(1, 60);
+
+  std::printf("directed cases\n");
+  bench.swap_to(0);
+  bench.send(text("hello"), false, 0, 1);
+  bench.send(join({text("hello "), text("worldwide")}), false, 0, 1);
+  bench.send(join({text("hello worldwide 0123456789abcdefXYZ "), text("Q")}), false, 0, 1);
+  bench.send(join({filler(10), text("abcd")}), false, 0, 1);
+  bench.send(join({text("abcd"), filler(20)}), false, 0, 1);
+  bench.send(join({text("abcd"), filler(8), text("abcd"), filler(4)}), false, 0, 1);
+  bench.send(join({filler(3), text("ab"), filler(10), text("ab")}), false, 0, 1);
+  bench.send(join({text("ab"), filler(10), text("ab")}), false, 0, 1);
+  bench.send(join({text("zyQ"), text("worldwide")}), false, 0, 1);
+  bench.send(text("hellohellohellohellohellohellohellohellohellohellohellohello"), false, 0, 1);
+  std::vector<uint8_t> many;
+  for (int n = 0; n < 40; ++n) {
+    auto part = (n % 3 == 0) ? text("hello") : (n % 3 == 1) ? text("worldwide") : text("0123456789abcdefXYZ");
+    many.insert(many.end(), part.begin(), part.end());
+  }
+  bench.send(join({many, text("Q")}), false, 0, 1);
+
+  // A match that began in the carried tail
+  bench.send(filler(4), true, 1000, 2, 0x02);
+  bench.send(join({filler(20), text("tailsp")}), true, 1005, 2);
+  bench.send(join({text("an1"), filler(18), text("tailspan1"), filler(5)}), true, 1031, 2);
+  bench.send(join({text("an1"), filler(5)}), true, 1066, 3);
+  bench.drain("directed");
+
+  // Long stretches without match-stream ready
+  std::printf("match stream held\n");
+  bench.hold_match_until = bench.cycles() + 3000;
+  for (int n = 0; n < 40; ++n)
+    bench.send(join({text("Q hello worldwide 0123456789abcdefXYZ"), filler(n)}), false, 0, 1);
+  bench.drain("held");
+  bench.match_ready_percent = 30;
+  bench.input_valid_percent = 60;
+  for (int n = 0; n < 40; ++n)
+    bench.send(join({filler(n % 7), text("QzyQ hello"), filler(n)}), false, 0, 1);
+  bench.drain("throttled");
+  bench.match_ready_percent = 100;
+  bench.input_valid_percent = 100;
+
+  // Packets of both banks in flight
+  std::printf("both banks in flight\n");
+  for (int n = 0; n < 200; ++n) {
+    bench.swap_to(n % 3 == 0 ? 0 : 1);
+    size_t length = std::uniform_int_distribution<size_t>(22, 600)(bench.rng_);
+    auto payload = random_bytes(bench.rng_, length);
+    if (n % 4 == 0) payload = join({payload, text("hello worldwide Q")});
+    bench.send(payload, false, 0, 1);
+  }
+  bench.drain("both banks");
+
+  // Packets of both banks with short and Bloom-class events
+  auto mixed = [&](int n) {
+    bench.swap_to(n % 2);
+    if (n % 2 == 0)
+      bench.send(join({filler(n % 9), text("Q hello zy worldwide"), filler(n % 40)}), false, 0, 1);
+    else
+      bench.send(random_bytes(bench.rng_, 40 + (n * 37) % 400), false, 0, 1);
+  };
+
+  // Each stream far ahead of the other
+  std::printf("short stream far ahead of the verified stream\n");
+  bench.most_short_ahead = bench.most_verified_ahead = 0;
+  bench.verified_lag = 48;
+  for (int n = 0; n < 160; ++n) mixed(n);
+  bench.drain("short ahead");
+  bench.verified_lag = 0;
+  std::printf("  short stream ahead by up to %" PRIu64 " packets\n", bench.most_short_ahead);
+  bench.check(bench.most_short_ahead >= 40, "short stream never ran far ahead");
+
+  std::printf("verified stream ahead, short end markers withheld\n");
+  bench.most_short_ahead = bench.most_verified_ahead = 0;
+  bench.short_end_lag = 4;
+  for (int n = 0; n < 120; ++n) mixed(n);
+  bench.drain("short end withheld");
+  bench.short_end_lag = 0;
+  std::printf("  verified stream ahead by up to %" PRIu64 " packets\n", bench.most_verified_ahead);
+  bench.check(bench.most_verified_ahead >= 3, "verified stream never ran ahead of short end markers");
+
+  std::printf("verified stream ahead, whole short stream held\n");
+  bench.most_verified_ahead = 0;
+  bench.short_lag = 3;
+  bench.input_valid_percent = 70;
+  for (int n = 0; n < 120; ++n) mixed(n);
+  bench.drain("short held");
+  bench.short_lag = 0;
+  bench.input_valid_percent = 100;
+  bench.check(bench.most_verified_ahead >= 2, "verified stream never ran ahead of the short stream");
+
+  // Long packets that hit at every offset while their short events are held
+  std::printf("every offset hits, short stream held\n");
+  if (!bench.load(every_offset_set(), 0)) return 1;
+  bench.short_lag = 1;
+  for (size_t length : {9000u, 300u, 9000u, 4000u, 9000u}) {
+    bench.swap_to(0);
+    bench.send(std::vector<uint8_t>(payload_of(length), 'a'), false, 0, 1);
+    bench.swap_to(1);
+    bench.send(random_bytes(bench.rng_, 100), false, 0, 1);
+  }
+  bench.drain("every offset");
+  bench.short_lag = 0;
+  if (!bench.load(directed_set(), 0)) return 1;
+
+  // Full tables on random payload
+  std::printf("full tables, random payload\n");
+  bench.swap_to(1);
+  for (size_t frame : {64u, 128u, 256u, 512u, 1514u, 9000u}) {
+    int packets = frame >= 9000 ? 10 : frame >= 1514 ? 60 : 150;
+    double per = measure(bench, "full tables", frame, packets);
+    double beats = std::ceil(double(frame) / beat);
+    std::printf("full tables, %zu-byte frames: %.2f cycles per packet, %.0f beats\n", frame, per,
+                beats);
+    figures.push_back({"full tables, " + std::to_string(frame) + "-byte frames", per, beats});
+  }
+  bench.drain("full tables");
+
+  // Every rule of a packet fires
+  std::printf("every rule fires\n");
+  if (!bench.load(all_fire_set(), 0)) return 1;
+  bench.swap_to(0);
+  bench.send(text("ABCDEFGHIJKLMNOP"), false, 0, 1);
+  bench.send(text("PONMLKJIHGFEDCBA"), false, 0, 1);
+  bench.send(text("A"), false, 0, 1);
+  bench.drain("every rule");
+
+  // Short table of one-byte strings
+  std::printf("one-byte short table\n");
+  std::mt19937_64 one_rng(seed * 11 + 3);
+  if (!bench.load(one_byte_set(one_rng), 0)) return 1;
+  bench.swap_to(0);
+  for (size_t frame : {256u, 1514u}) {
+    double per = measure(bench, "one-byte short table", frame, frame >= 1514 ? 40 : 100);
+    double beats = std::ceil(double(frame) / beat);
+    std::printf("one-byte short table, %zu-byte frames: %.2f cycles per packet, %.0f beats\n",
+                frame, per, beats);
+    figures.push_back({"one-byte short table, " + std::to_string(frame) + "-byte frames", per, beats});
+  }
+
+  // Worst spread of rules over columns
+  std::printf("worst column spread\n");
+  std::mt19937_64 spread_rng(seed * 13 + 5);
+  if (bench.load(worst_spread_set(spread_rng), 1)) {
+    bench.readback(1, 30);
+    bench.swap_to(1);
+    for (int n = 0; n < 40; ++n) bench.send(random_bytes(bench.rng_, 300), false, 0, 1);
+    bench.drain("worst spread");
+  }
+
+  std::printf("figures:\n");
+  for (const Figure& figure : figures)
+    std::printf("  %-45s %8.2f cycles per packet (%.0f beats)\n", figure.name.c_str(),
+                figure.cycles_per_packet, figure.beats_per_packet);
+  std::printf("%d passed, %d failed\n", bench.passed, bench.failed);
+  return bench.failed == 0 ? 0 : 1;
+}

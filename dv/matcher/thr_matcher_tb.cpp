@@ -1,0 +1,1035 @@
+// Window matcher unit testbench
+
+#include <algorithm>
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <deque>
+#include <map>
+#include <memory>
+#include <random>
+#include <set>
+#include <string>
+#include <tuple>
+#include <vector>
+
+#include "Vthr_matcher.h"
+#include "thr_build.h"
+#include "thr_table_builder.h"
+#include "thr_tables.h"
+#include "verilated.h"
+
+namespace {
+
+#ifdef THR_SMALL
+const thr::Build kBuild = thr::Build::small_build();
+#else
+const thr::Build kBuild = thr::Build::large();
+#endif
+
+// Build constants in the widths the RTL packs
+const int B = kBuild.beat_bytes;
+const int kLanes = kBuild.lanes;
+const int kEntryW = kBuild.small ? 7 : 9;
+const int kCountW = kBuild.small ? 5 : 6;
+const int kStringIdW = kBuild.small ? 10 : 12;
+const int kCacheEntries = kBuild.cache_entries;
+const int kHashW = kBuild.bloom_hash_w;
+const int kWindow[3] = {4, 8, 16};
+const int kSeedBase[3] = {0, 32, 96};
+const int kVecBase[3] = {0, 3, 10};
+const int kVecBits[3] = {3, 7, 48};
+const int kVecFirst[3] = {-6, -14, -63};
+const int kTailBytes = 63;
+const int kHitVecW = 58;
+const int kCandW = 584;
+const uint64_t kWatchdog = 200000;
+
+// Bit access on Verilator's wide words
+void put_bits(uint32_t* words, int lsb, int width, uint64_t value) {
+  for (int i = 0; i < width; i++) {
+    int bit = lsb + i;
+    uint32_t mask = 1u << (bit % 32);
+    if ((value >> i) & 1) words[bit / 32] |= mask;
+    else words[bit / 32] &= ~mask;
+  }
+}
+
+uint64_t get_bits(const uint32_t* words, int lsb, int width) {
+  uint64_t value = 0;
+  for (int i = 0; i < width; i++) {
+    int bit = lsb + i;
+    value |= (uint64_t)((words[bit / 32] >> (bit % 32)) & 1) << i;
+  }
+  return value;
+}
+
+void put_bytes(uint32_t* words, int lsb, const std::vector<uint8_t>& bytes) {
+  for (size_t i = 0; i < bytes.size(); i++) put_bits(words, lsb + 8 * (int)i, 8, bytes[i]);
+}
+
+std::vector<uint8_t> get_bytes(const uint32_t* words, int lsb, int count) {
+  std::vector<uint8_t> bytes(count);
+  for (int i = 0; i < count; i++) bytes[i] = (uint8_t)get_bits(words, lsb + 8 * i, 8);
+  return bytes;
+}
+
+// Tail record as the cache holds it
+struct TailRec {
+  uint32_t vec_gen = 0;
+  uint64_t hit_vec = 0;
+  int len = 0;
+  std::vector<uint8_t> tail = std::vector<uint8_t>(kTailBytes, 0);  // byte i is position i - 63
+
+  bool operator==(const TailRec& other) const {
+    return vec_gen == other.vec_gen && hit_vec == other.hit_vec && len == other.len && tail == other.tail;
+  }
+};
+
+void pack_tail(uint32_t* words, int lsb, const TailRec& rec) {
+  put_bytes(words, lsb, rec.tail);
+  put_bits(words, lsb + 504, 6, rec.len);
+  put_bits(words, lsb + 510, kHitVecW, rec.hit_vec);
+  put_bits(words, lsb + 568, 32, rec.vec_gen);
+}
+
+TailRec unpack_tail(const uint32_t* words, int lsb) {
+  TailRec rec;
+  rec.tail = get_bytes(words, lsb, kTailBytes);
+  rec.len = (int)get_bits(words, lsb + 504, 6);
+  rec.hit_vec = get_bits(words, lsb + 510, kHitVecW);
+  rec.vec_gen = (uint32_t)get_bits(words, lsb + 568, 32);
+  return rec;
+}
+
+std::string describe_tail(const TailRec& rec) {
+  char text[128];
+  snprintf(text, sizeof text, "len %d gen %u vec %014llx", rec.len, rec.vec_gen,
+           (unsigned long long)rec.hit_vec);
+  return text;
+}
+
+// Matcher tables of one bank, kept by the testbench
+struct Bank {
+  std::vector<uint32_t> seeds = std::vector<uint32_t>(896, 0);
+  std::vector<uint32_t> bloom[3][4];
+  uint32_t short_w0[64] = {};
+  uint32_t short_w1[64] = {};
+
+  Bank() {
+    for (auto& cls : bloom)
+      for (auto& table : cls) table.assign(kBuild.bloom_words(), 0);
+  }
+
+  uint32_t hash(int cls, int h, const uint8_t* window) const {
+    uint32_t value = 0;
+    for (int j = 0; j < kWindow[cls]; j++)
+      for (int b = 0; b < 8; b++)
+        if ((window[j] >> b) & 1) value ^= seeds[h * 224 + kSeedBase[cls] + 8 * j + b];
+    return value;
+  }
+
+  bool hit(int cls, const uint8_t* window) const {
+    for (int h = 0; h < 4; h++) {
+      uint32_t value = hash(cls, h, window);
+      if (!((bloom[cls][h][value / 32] >> (value % 32)) & 1)) return false;
+    }
+    return true;
+  }
+};
+
+// One packet and what the matcher must produce for it
+struct Candidate {
+  int cls;
+  int start;
+  int valid;
+  std::vector<uint8_t> bytes;
+  uint32_t gen;
+  bool operator<(const Candidate& other) const {
+    return std::tie(cls, start, valid, bytes, gen) < std::tie(other.cls, other.start, other.valid, other.bytes, other.gen);
+  }
+  bool operator==(const Candidate& other) const { return !(*this < other) && !(other < *this); }
+};
+
+struct Packet {
+  uint16_t pkt_num = 0;
+  uint32_t gen = 0;
+  int entry = 0;
+  bool has_context = false;
+  bool carry = false;
+  bool advance = false;
+  bool mac_error = false;
+  bool truncated = false;
+  bool inspect = true;
+  uint8_t parse_flags = 0;
+  uint8_t flow_flags = 0;
+  bool split_last = false;
+  std::vector<uint8_t> payload;
+
+  std::set<std::pair<int, int>> short_expected;  // string ID, end position
+  std::vector<Candidate> cand_expected;
+  bool writes = false;
+  TailRec write_expected;
+
+  std::set<std::pair<int, int>> short_got;
+  std::vector<Candidate> cand_got;
+  bool short_end = false;
+  bool cand_end = false;
+  bool started = false;
+  uint64_t sent_cycle = 0;
+};
+
+// What the traffic of a test exercised
+struct Coverage {
+  uint64_t carried = 0;
+  uint64_t rebuilt = 0;
+  uint64_t vector_cands = 0;
+  uint64_t straddling = 0;
+  uint64_t short_events = 0;
+  uint64_t writes = 0;
+  uint64_t releases = 0;
+  uint64_t raced_reads = 0;
+};
+Coverage coverage;
+
+uint64_t vec_start_ok(int bit, int tail_len) {
+  int cls = bit < 3 ? 0 : bit < 10 ? 1 : 2;
+  int start = kVecFirst[cls] + bit - kVecBase[cls];
+  return start >= -tail_len;
+}
+
+// Reference behaviour of one packet over the testbench's own tail state
+void expect_packet(Packet& pkt, const Bank& bank, std::vector<TailRec>& tails) {
+  TailRec old = pkt.carry ? tails[pkt.entry] : TailRec();
+  if (!pkt.carry) old.vec_gen = pkt.gen;
+  int t = pkt.carry ? old.len : 0;
+  int n = (int)pkt.payload.size();
+
+  // Stream from -t to n - 1
+  std::vector<uint8_t> stream(old.tail.end() - t, old.tail.end());
+  stream.insert(stream.end(), pkt.payload.begin(), pkt.payload.end());
+  auto at = [&](int pos) { return stream[pos + t]; };
+
+  // Short strings: first hit at or after LO, reported when at or below HI
+  for (int e = 0; e < kBuild.short_entries; e++) {
+    uint32_t w0 = bank.short_w0[e], w1 = bank.short_w1[e];
+    int len = (w0 >> 24) & 3;
+    int lo = w1 & 0x3fff, hi = (w1 >> 16) & 0x3fff;
+    if (len == 0) continue;
+    for (int end = std::max(0, lo); end < n; end++) {
+      if (end - len + 1 < -t) continue;
+      bool match = true;
+      for (int j = 0; j < len; j++) match &= at(end - len + 1 + j) == ((w0 >> (8 * j)) & 0xff);
+      if (match) {
+        if (end <= hi) pkt.short_expected.insert({kBuild.short_id_base() + e, end});
+        break;
+      }
+    }
+  }
+
+  // Candidate bytes and count up to the payload end
+  auto make = [&](int cls, int start) {
+    Candidate cand{cls, start, std::min(64, n - start), std::vector<uint8_t>(64, 0), pkt.gen};
+    for (int j = 0; j < cand.valid; j++) cand.bytes[j] = at(start + j);
+    return cand;
+  };
+
+  // Carried vector, looked up again when its generation is stale
+  uint64_t vec = 0;
+  if (pkt.carry) {
+    coverage.carried++;
+    coverage.rebuilt += old.vec_gen != pkt.gen;
+    if (old.vec_gen == pkt.gen) {
+      vec = old.hit_vec;
+    } else {
+      for (int cls = 0; cls < 3; cls++)
+        for (int i = 0; i < kVecBits[cls]; i++) {
+          int start = kVecFirst[cls] + i;
+          if (start >= -t && bank.hit(cls, &stream[start + t])) vec |= 1ull << (kVecBase[cls] + i);
+        }
+    }
+    for (int bit = 0; bit < kHitVecW; bit++)
+      if (!vec_start_ok(bit, t)) vec &= ~(1ull << bit);
+  }
+  for (int bit = 0; bit < kHitVecW; bit++) {
+    if (!((vec >> bit) & 1)) continue;
+    int cls = bit < 3 ? 0 : bit < 10 ? 1 : 2;
+    pkt.cand_expected.push_back(make(cls, kVecFirst[cls] + bit - kVecBase[cls]));
+    coverage.vector_cands++;
+  }
+
+  // Windows ending in the payload
+  uint64_t own = 0;
+  for (int cls = 0; cls < 3; cls++) {
+    int w = kWindow[cls];
+    for (int end = 0; end < n; end++) {
+      int start = end - w + 1;
+      if (start < -t || !bank.hit(cls, &stream[start + t])) continue;
+      pkt.cand_expected.push_back(make(cls, start));
+      coverage.straddling += start < 0;
+      int rel = start - n;
+      if (rel >= kVecFirst[cls] && rel < kVecFirst[cls] + kVecBits[cls])
+        own |= 1ull << (kVecBase[cls] + rel - kVecFirst[cls]);
+    }
+  }
+  std::sort(pkt.cand_expected.begin(), pkt.cand_expected.end());
+  coverage.short_events += pkt.short_expected.size();
+
+  // New tail: last min(63, t + n) bytes, shifted vector with the packet's own hits
+  pkt.writes = pkt.has_context && pkt.advance && !pkt.mac_error && !pkt.truncated;
+  coverage.releases += pkt.has_context;
+  if (pkt.writes) {
+    TailRec rec;
+    rec.len = std::min(kTailBytes, t + n);
+    for (int i = 0; i < rec.len; i++) rec.tail[kTailBytes - rec.len + i] = stream[stream.size() - rec.len + i];
+    uint64_t shifted = 0;
+    for (int bit = 0; bit < kHitVecW; bit++) {
+      if (!((vec >> bit) & 1)) continue;
+      int cls = bit < 3 ? 0 : bit < 10 ? 1 : 2;
+      int rel = kVecFirst[cls] + bit - kVecBase[cls] - n;
+      if (rel >= kVecFirst[cls]) shifted |= 1ull << (kVecBase[cls] + rel - kVecFirst[cls]);
+    }
+    rec.hit_vec = shifted | own;
+    rec.vec_gen = pkt.gen;
+    pkt.write_expected = rec;
+    coverage.writes++;
+    tails[pkt.entry] = rec;
+  }
+}
+
+// Readiness of a port, in percent
+struct Pace {
+  int percent = 100;
+  bool draw(std::mt19937_64& rng) const { return (int)(rng() % 100) < percent; }
+};
+
+struct TableWrite {
+  bool write;
+  int bank;
+  thr::TableEntry entry;
+};
+
+class Bench {
+ public:
+  explicit Bench(uint64_t seed) : rng_(seed) {
+    context_ = std::make_unique<VerilatedContext>();
+    context_->randReset(2);
+    dut_ = std::make_unique<Vthr_matcher>(context_.get());
+    tails_dut_.resize(kCacheEntries);
+    tails_ref_.resize(kCacheEntries);
+  }
+
+  std::mt19937_64& rng() { return rng_; }
+  uint64_t cycle() const { return cycle_; }
+
+  // Fill the tail array, a quarter of the records in the current generation unless told
+  void scramble_tails(uint32_t gen, int current_percent = 25, bool vectors = true) {
+    for (int e = 0; e < kCacheEntries; e++) {
+      TailRec rec;
+      rec.len = rng_() % 64;
+      for (int i = kTailBytes - rec.len; i < kTailBytes; i++) rec.tail[i] = rng_();
+      rec.hit_vec = vectors ? rng_() & ((1ull << kHitVecW) - 1) : 0;
+      rec.vec_gen = ((int)(rng_() % 100) < current_percent) ? gen : (uint32_t)rng_();
+      // Bytes beyond the length are left random in the array, never in the reference
+      TailRec stored = rec;
+      for (int i = 0; i < kTailBytes - rec.len; i++) stored.tail[i] = rng_();
+      tails_dut_[e] = stored;
+      tails_ref_[e] = rec;
+    }
+  }
+
+  void reset() {
+    dut_->i_rst_n = 0;
+    for (int i = 0; i < 4; i++) tick();
+    dut_->i_rst_n = 1;
+  }
+
+  // Queue a bank's matcher tables
+  void queue_tables(int bank, const thr::TableImage& image) {
+    for (const thr::TableEntry& entry : image) {
+      uint8_t id = entry.table;
+      if (id == thr::kTableH3Seed) banks_[bank].seeds[entry.index] = entry.words[0];
+      else if (id == thr::kTableShort) {
+        banks_[bank].short_w0[entry.index] = entry.words[0];
+        banks_[bank].short_w1[entry.index] = entry.words[1];
+      } else if (id >= 0x20 && id < 0x2c) {
+        banks_[bank].bloom[(id - 0x20) / 4][(id - 0x20) % 4][entry.index] = entry.words[0];
+      } else continue;
+      table_queue_.push_back({true, bank, entry});
+    }
+  }
+
+  // Read some entries back after they are written
+  void queue_readback(int bank, int count) {
+    for (int i = 0; i < count; i++) {
+      thr::TableEntry entry{};
+      int pick = rng_() % 3;
+      if (pick == 0) {
+        entry.table = thr::kTableH3Seed;
+        entry.index = rng_() % 896;
+        entry.words[0] = banks_[bank].seeds[entry.index];
+      } else if (pick == 1) {
+        entry.table = thr::kTableShort;
+        entry.index = rng_() % kBuild.short_entries;
+        entry.words[0] = banks_[bank].short_w0[entry.index];
+        entry.words[1] = banks_[bank].short_w1[entry.index];
+      } else {
+        int table = rng_() % 12;
+        entry.table = 0x20 + table;
+        entry.index = rng_() % kBuild.bloom_words();
+        entry.words[0] = banks_[bank].bloom[table / 4][table % 4][entry.index];
+      }
+      table_queue_.push_back({false, bank, entry});
+    }
+  }
+
+  const Bank& bank(int index) const { return banks_[index]; }
+
+  // Add a packet and its expected results
+  void send(Packet pkt) {
+    pkt.pkt_num = next_pkt_num_++;
+    expect_packet(pkt, banks_[pkt.gen & 1], tails_ref_);
+    packets_.push_back(pkt);
+    Packet& stored = packets_.back();
+    desc_queue_.push_back(packets_.size() - 1);
+    size_t beats = std::max<size_t>(1, (stored.payload.size() + B - 1) / B);
+    if (stored.split_last && !stored.payload.empty() && stored.payload.size() % B == 0) beats++;
+    for (size_t k = 0; k < beats; k++) beat_queue_.push_back({packets_.size() - 1, k, k + 1 == beats});
+    if (stored.has_context) releases_expected_.push_back(packets_.size() - 1);
+    if (stored.carry) reads_expected_.push_back(packets_.size() - 1);
+  }
+
+  bool bank_busy(int bank) const {
+    for (size_t i = first_open_; i < packets_.size(); i++)
+      if ((packets_[i].gen & 1) == (uint32_t)bank && !(packets_[i].short_end && packets_[i].cand_end)) return true;
+    return false;
+  }
+
+  bool idle() const {
+    return table_queue_.empty() && !table_busy_ && first_open_ == packets_.size() &&
+           release_checked_ == releases_expected_.size();
+  }
+
+  // Run until everything queued is done
+  void drain(uint64_t limit = kWatchdog) {
+    uint64_t last_progress = cycle_;
+    size_t progress = 0;
+    while (!idle()) {
+      size_t now = first_open_ + release_checked_ + table_done_;
+      if (now != progress) {
+        progress = now;
+        last_progress = cycle_;
+      }
+      if (cycle_ - last_progress > limit) {
+        fail("watchdog: no progress for " + std::to_string(limit) + " cycles");
+        return;
+      }
+      tick();
+    }
+  }
+
+  void fail(const std::string& text) {
+    if (failures_ < 20) printf("  FAIL: %s\n", text.c_str());
+    failures_++;
+  }
+
+  int failures() const { return failures_; }
+  int checks() const { return checks_; }
+
+  Pace desc_pace, payload_pace, short_pace, cand_pace, read_pace, write_pace;
+  int rsp_latency_max = 6;
+  int rsp_latency_fixed = 0;
+
+  // Counters for the measurements
+  uint64_t payload_beats = 0;
+  uint64_t first_beat_cycle = 0;
+  uint64_t last_beat_cycle = 0;
+  uint64_t cand_class[3] = {0, 0, 0};
+  uint64_t offsets_class[3] = {0, 0, 0};
+
+ private:
+  struct BeatRef {
+    size_t packet;
+    size_t index;
+    bool last;
+  };
+
+  void tick() {
+    drive();
+    dut_->i_clk = 0;
+    dut_->eval();
+    sample();
+    dut_->i_clk = 1;
+    dut_->eval();
+    context_->timeInc(1);
+    cycle_++;
+  }
+
+  // Present this cycle's inputs
+  void drive() {
+    Vthr_matcher& d = *dut_;
+
+    // Descriptor
+    d.i_desc_valid = 0;
+    if (!desc_queue_.empty() && (desc_held_ || desc_pace.draw(rng_))) {
+      const Packet& pkt = packets_[desc_queue_.front()];
+      uint32_t* w = &d.i_desc[0];
+      int e = kEntryW;
+      put_bits(w, 0, 1, pkt.advance);
+      put_bits(w, 1, 1, pkt.carry);
+      put_bits(w, 2, e, pkt.entry);
+      put_bits(w, 2 + e, 1, pkt.has_context);
+      put_bits(w, 3 + e, 4, pkt.flow_flags);
+      put_bits(w, 7 + e, 4, pkt.parse_flags);
+      put_bits(w, 11 + e, 1, pkt.inspect);
+      put_bits(w, 12 + e, 32, pkt.gen);
+      put_bits(w, 44 + e, 16, pkt.pkt_num);
+      d.i_desc_valid = 1;
+    }
+
+    // Payload beat
+    d.i_payload_valid = 0;
+    if (!beat_queue_.empty() && (payload_held_ || payload_pace.draw(rng_))) {
+      const BeatRef& ref = beat_queue_.front();
+      const Packet& pkt = packets_[ref.packet];
+      uint32_t* w = &d.i_payload[0];
+      size_t from = ref.index * B;
+      size_t count = from < pkt.payload.size() ? std::min<size_t>(B, pkt.payload.size() - from) : 0;
+      for (int i = 0; i < B; i++) put_bits(w, 3 + kCountW + 8 * i, 8, i < (int)count ? pkt.payload[from + i] : (pkt.pkt_num * 31 + i * 7) & 0xff);
+      put_bits(w, 3, kCountW, count);
+      put_bits(w, 2, 1, ref.last);
+      put_bits(w, 1, 1, ref.last && pkt.mac_error);
+      put_bits(w, 0, 1, ref.last && pkt.truncated);
+      d.i_payload_valid = 1;
+    }
+
+    // Tail array ports
+    d.i_tail_read_ready = read_pace.draw(rng_);
+    d.i_tail_write_ready = write_pace.draw(rng_);
+    d.i_tail_rsp_valid = 0;
+    if (!responses_.empty() && responses_.front().first == cycle_) {
+      pack_tail(&d.i_tail_rsp[0], 0, responses_.front().second);
+      d.i_tail_rsp_valid = 1;
+    }
+
+    // Sinks
+    d.i_short_ready = short_pace.draw(rng_);
+    d.i_cand_ready = cand_pace.draw(rng_);
+
+    // Table bus, one command at a time
+    d.i_table_req_valid = 0;
+    if (!table_busy_ && !table_queue_.empty() && !bank_busy(table_queue_.front().bank)) {
+      const TableWrite& cmd = table_queue_.front();
+      uint32_t* w = &d.i_table_req[0];
+      for (int i = 0; i < 19; i++) w[i] = 0;
+      for (int i = 0; i < 18; i++) put_bits(w, 32 * i, 32, cmd.write ? cmd.entry.words[i] : 0);
+      put_bits(w, 576, 16, cmd.entry.index);
+      put_bits(w, 592, 8, cmd.entry.table);
+      put_bits(w, 600, 1, cmd.bank);
+      put_bits(w, 601, 1, cmd.write);
+      d.i_table_req_valid = 1;
+      table_busy_ = true;
+      table_wait_ = 0;
+      table_cmd_ = cmd;
+      table_queue_.pop_front();
+    }
+  }
+
+  // Take the handshakes of this cycle
+  void sample() {
+    Vthr_matcher& d = *dut_;
+    if (!d.i_rst_n) return;
+
+    if (d.i_desc_valid && d.o_desc_ready) {
+      desc_queue_.pop_front();
+      desc_held_ = false;
+    } else {
+      desc_held_ = d.i_desc_valid;
+    }
+
+    if (d.i_payload_valid && d.o_payload_ready) {
+      if (payload_beats == 0) first_beat_cycle = cycle_;
+      payload_beats++;
+      last_beat_cycle = cycle_;
+      packets_[beat_queue_.front().packet].started = true;
+      while (!reads_open_.empty() && packets_[reads_open_.front()].started) reads_open_.pop_front();
+      beat_queue_.pop_front();
+      payload_held_ = false;
+    } else {
+      payload_held_ = d.i_payload_valid;
+    }
+
+    // Reads see writes taken in earlier cycles
+    if (d.o_tail_read_valid && d.i_tail_read_ready) {
+      int entry = (int)d.o_tail_read_entry;
+      uint64_t latency = rsp_latency_fixed ? rsp_latency_fixed : 1 + rng_() % rsp_latency_max;
+      uint64_t when = std::max(last_response_ + 1, cycle_ + latency);
+      last_response_ = when;
+      responses_.push_back({when, tails_dut_[entry]});
+      if (read_checked_ >= reads_expected_.size()) {
+        fail("tail read of entry " + std::to_string(entry) + " not expected");
+      } else {
+        size_t index = reads_expected_[read_checked_++];
+        checks_++;
+        if (packets_[index].entry != entry)
+          fail("packet " + std::to_string(packets_[index].pkt_num) + " tail read: entry " + std::to_string(entry) +
+               ", expected " + std::to_string(packets_[index].entry));
+        reads_open_.push_back(index);
+      }
+    }
+    if (!responses_.empty() && responses_.front().first == cycle_) responses_.pop_front();
+
+    // Check that every context packet releases once, in order, and writes only when it commits
+    if (d.o_tail_write_valid && d.i_tail_write_ready) {
+      const uint32_t* w = &d.o_tail_write[0];
+      int entry = (int)get_bits(w, 600, kEntryW);
+      bool write = get_bits(w, 600 + kEntryW, 1);
+      TailRec rec = unpack_tail(w, 0);
+      if (release_checked_ >= releases_expected_.size()) {
+        fail("release of entry " + std::to_string(entry) + " not expected");
+      } else {
+        const Packet& pkt = packets_[releases_expected_[release_checked_++]];
+        std::string name = "packet " + std::to_string(pkt.pkt_num);
+        checks_++;
+        if (entry != pkt.entry)
+          fail(name + " release: entry " + std::to_string(entry) + ", expected " + std::to_string(pkt.entry));
+        else if (write != pkt.writes)
+          fail(name + " release: write " + std::to_string(write) + ", expected " + std::to_string(pkt.writes));
+        else if (write && !(rec == pkt.write_expected))
+          fail(name + " tail write: " + describe_tail(rec) + ", expected " + describe_tail(pkt.write_expected));
+      }
+      if (write) {
+        tails_dut_[entry] = rec;
+        for (size_t index : reads_open_) coverage.raced_reads += packets_[index].entry == entry;
+      }
+    }
+
+    if (d.o_short_valid && d.i_short_ready) take_short(&d.o_short[0]);
+    if (d.o_cand_valid && d.i_cand_ready) take_cand(&d.o_cand[0]);
+
+    if (table_busy_ && table_wait_ > 0) {
+      if (d.o_table_ack) {
+        table_busy_ = false;
+        table_done_++;
+        if (!table_cmd_.write) {
+          checks_++;
+          uint32_t w0 = (uint32_t)get_bits(&d.o_table_rdata[0], 0, 32);
+          uint32_t w1 = (uint32_t)get_bits(&d.o_table_rdata[0], 32, 32);
+          if (w0 != table_cmd_.entry.words[0] || w1 != table_cmd_.entry.words[1])
+            fail("table read " + std::to_string(table_cmd_.entry.table) + "/" +
+                 std::to_string(table_cmd_.entry.index));
+        }
+      } else if (table_wait_ > 8) {
+        fail("no table acknowledge");
+        table_busy_ = false;
+      }
+    } else if (!table_busy_ && d.o_table_ack) {
+      fail("table acknowledge without a command");
+    }
+    if (table_busy_) table_wait_++;
+  }
+
+  Packet* open_packet(uint16_t pkt_num, bool short_stream) {
+    for (size_t i = first_open_; i < packets_.size(); i++) {
+      Packet& pkt = packets_[i];
+      if (short_stream ? pkt.short_end : pkt.cand_end) continue;
+      if (pkt.pkt_num != pkt_num) {
+        fail(std::string(short_stream ? "short" : "candidate") + " stream: packet " + std::to_string(pkt_num) +
+             " before " + std::to_string(pkt.pkt_num) + " ended");
+        return nullptr;
+      }
+      return &pkt;
+    }
+    fail("stream output for unknown packet " + std::to_string(pkt_num));
+    return nullptr;
+  }
+
+  void take_short(const uint32_t* w) {
+    int event_w = kStringIdW + 14;
+    bool is_end = get_bits(w, 4 * event_w + 4 + 59, 1);
+    int bank = get_bits(w, 4 * event_w + 4 + 58, 1);
+    uint16_t pkt_num = get_bits(w, 4 * event_w + 4 + 42, 16);
+    if (is_end) {
+      Packet* pkt = open_packet(pkt_num, true);
+      if (!pkt) return;
+      checks_++;
+      int base = 4 * event_w + 4;
+      if ((uint32_t)get_bits(w, base + 10, 32) != pkt->gen || get_bits(w, base + 6, 4) != pkt->parse_flags ||
+          get_bits(w, base + 2, 4) != pkt->flow_flags || get_bits(w, base + 1, 1) != pkt->mac_error ||
+          get_bits(w, base, 1) != pkt->truncated)
+        fail("packet " + std::to_string(pkt_num) + " end marker fields");
+      pkt->short_end = true;
+      finish_packets();
+      return;
+    }
+    Packet* pkt = open_packet(short_open_num(), true);
+    if (!pkt) return;
+    checks_++;
+    if (bank != (int)(pkt->gen & 1)) fail("packet " + std::to_string(pkt->pkt_num) + " short events in the wrong bank");
+    for (int k = 0; k < 4; k++) {
+      if (!get_bits(w, 4 * event_w + k, 1)) continue;
+      int pos = get_bits(w, k * event_w, 14);
+      int id = get_bits(w, k * event_w + 14, kStringIdW);
+      if (!pkt->short_got.insert({id, pos}).second)
+        fail("packet " + std::to_string(pkt->pkt_num) + " short event repeated");
+    }
+  }
+
+  uint16_t short_open_num() {
+    for (size_t i = first_open_; i < packets_.size(); i++)
+      if (!packets_[i].short_end) return packets_[i].pkt_num;
+    return 0;
+  }
+
+  void take_cand(const uint32_t* w) {
+    int base = kLanes * kCandW;
+    bool is_end = get_bits(w, base + kLanes + 16, 1);
+    uint16_t pkt_num = get_bits(w, base + kLanes, 16);
+    Packet* pkt = open_packet(pkt_num, false);
+    if (!pkt) return;
+    if (is_end) {
+      if (get_bits(w, base, kLanes) != 0) fail("end marker with candidates");
+      pkt->cand_end = true;
+      finish_packets();
+      return;
+    }
+    for (int lane = 0; lane < kLanes; lane++) {
+      if (!get_bits(w, base + lane, 1)) continue;
+      int at = lane * kCandW;
+      Candidate cand;
+      cand.bytes = get_bytes(w, at, 64);
+      cand.valid = get_bits(w, at + 512, 7);
+      int start = get_bits(w, at + 519, 15);
+      cand.start = start >= (1 << 14) ? start - (1 << 15) : start;
+      cand.cls = get_bits(w, at + 534, 2);
+      cand.gen = get_bits(w, at + 536, 32);
+      if (get_bits(w, at + 568, 16) != pkt_num) fail("candidate packet number differs from its beat");
+      if (cand.cls < 3) cand_class[cand.cls]++;
+      pkt->cand_got.push_back(cand);
+    }
+  }
+
+  // Compare every packet whose two end markers have arrived
+  void finish_packets() {
+    while (first_open_ < packets_.size() && packets_[first_open_].short_end && packets_[first_open_].cand_end) {
+      Packet& pkt = packets_[first_open_++];
+      checks_++;
+      if (pkt.short_got != pkt.short_expected) {
+        fail("packet " + std::to_string(pkt.pkt_num) + " short events: got " +
+             std::to_string(pkt.short_got.size()) + ", expected " + std::to_string(pkt.short_expected.size()));
+      }
+      std::sort(pkt.cand_got.begin(), pkt.cand_got.end());
+      if (pkt.cand_got != pkt.cand_expected) {
+        std::string text = "packet " + std::to_string(pkt.pkt_num) + " (" + std::to_string(pkt.payload.size()) +
+                           " bytes, carry " + std::to_string(pkt.carry) + ") candidates: got " +
+                           std::to_string(pkt.cand_got.size()) + ", expected " +
+                           std::to_string(pkt.cand_expected.size());
+        std::set<std::pair<int, int>> got, want;
+        for (auto& c : pkt.cand_got) got.insert({c.cls, c.start});
+        for (auto& c : pkt.cand_expected) want.insert({c.cls, c.start});
+        for (auto& c : want)
+          if (!got.count(c)) text += " missing " + std::to_string(c.first) + "@" + std::to_string(c.second);
+        for (auto& c : got)
+          if (!want.count(c)) text += " extra " + std::to_string(c.first) + "@" + std::to_string(c.second);
+        if (got == want) text += " (same starts, bytes or counts differ)";
+        fail(text);
+      }
+      for (int cls = 0; cls < 3; cls++)
+        offsets_class[cls] += std::max<int>(0, (int)pkt.payload.size() - kWindow[cls] + 1);
+      pkt.payload.clear();
+      pkt.payload.shrink_to_fit();
+    }
+  }
+
+  std::mt19937_64 rng_;
+  std::unique_ptr<VerilatedContext> context_;
+  std::unique_ptr<Vthr_matcher> dut_;
+  uint64_t cycle_ = 0;
+  int failures_ = 0;
+  int checks_ = 0;
+
+  Bank banks_[2];
+  std::vector<TailRec> tails_dut_;
+  std::vector<TailRec> tails_ref_;
+  std::deque<Packet> packets_;
+  size_t first_open_ = 0;
+  uint16_t next_pkt_num_ = 0;
+  std::deque<size_t> desc_queue_;
+  std::deque<BeatRef> beat_queue_;
+  bool desc_held_ = false;
+  bool payload_held_ = false;
+  std::deque<std::pair<uint64_t, TailRec>> responses_;
+  uint64_t last_response_ = 0;
+  std::vector<size_t> releases_expected_;
+  size_t release_checked_ = 0;
+  std::vector<size_t> reads_expected_;
+  size_t read_checked_ = 0;
+  std::deque<size_t> reads_open_;
+
+  std::deque<TableWrite> table_queue_;
+  bool table_busy_ = false;
+  int table_wait_ = 0;
+  size_t table_done_ = 0;
+  TableWrite table_cmd_{};
+};
+
+// Random tables with a few strings of every class
+thr::RuleSet planted_rule_set(std::mt19937_64& rng, std::vector<std::vector<uint8_t>>& strings) {
+  thr::RuleSet set;
+  auto add = [&](int len, uint32_t lo, uint32_t hi) {
+    std::vector<uint8_t> bytes(len);
+    for (auto& b : bytes) b = 'a' + rng() % 4;
+    set.strings.push_back({bytes, lo, hi});
+    strings.push_back(bytes);
+  };
+  for (int i = 0; i < 6; i++) add(1 + rng() % 3, rng() % 3 == 0 ? rng() % 40 : 0, rng() % 3 == 0 ? 20 + rng() % 100 : 16383);
+  for (int i = 0; i < 8; i++) add(4 + rng() % 4, 0, 16383);
+  for (int i = 0; i < 8; i++) add(8 + rng() % 8, 0, 16383);
+  for (int i = 0; i < 8; i++) add(16 + rng() % 49, 0, 16383);
+  for (size_t i = 0; i < set.strings.size(); i++) set.rules.push_back({(uint32_t)i, 0, {{(uint32_t)i, 0, 16383}}});
+  set.classes.push_back(thr::ClassSpec{});
+  return set;
+}
+
+thr::TableImage make_image(const thr::RuleSet& set, std::mt19937_64& rng) {
+  thr::BuiltTables built = thr::build_tables(kBuild, set, rng);
+  if (!built.ok) {
+    printf("table build failed: %s\n", built.error.c_str());
+    exit(2);
+  }
+  return built.image;
+}
+
+// Payload of random bytes from a small alphabet with strings planted in it
+std::vector<uint8_t> planted_payload(std::mt19937_64& rng, int n, const std::vector<std::vector<uint8_t>>& strings) {
+  std::vector<uint8_t> payload(n);
+  for (auto& b : payload) b = 'a' + rng() % 5;
+  if (n > 0 && !strings.empty()) {
+    int plants = rng() % 4;
+    for (int p = 0; p < plants; p++) {
+      const auto& s = strings[rng() % strings.size()];
+      int at = (int)(rng() % (n + s.size())) - (int)s.size() + 1;
+      for (size_t j = 0; j < s.size(); j++)
+        if (at + (int)j >= 0 && at + (int)j < n) payload[at + j] = s[j];
+    }
+  }
+  return payload;
+}
+
+int pick_length(std::mt19937_64& rng) {
+  switch (rng() % 6) {
+    case 0: return rng() % 6;
+    case 1: return rng() % (2 * B + 1);
+    case 2: return B * (1 + rng() % 4);
+    case 3: return 100 + rng() % 100;
+    default: return rng() % 400;
+  }
+}
+
+struct Result {
+  int passed = 0;
+  int failed = 0;
+};
+
+void report(Result& result, const char* name, Bench& bench) {
+  printf("  carried %llu, rebuilt %llu, vector candidates %llu, straddling candidates %llu, short events %llu, "
+         "tail writes %llu of %llu releases, writes racing a read %llu\n",
+         (unsigned long long)coverage.carried, (unsigned long long)coverage.rebuilt,
+         (unsigned long long)coverage.vector_cands, (unsigned long long)coverage.straddling,
+         (unsigned long long)coverage.short_events, (unsigned long long)coverage.writes,
+         (unsigned long long)coverage.releases, (unsigned long long)coverage.raced_reads);
+  coverage = Coverage();
+  bool ok = bench.failures() == 0 && bench.checks() > 0;
+  printf("%s: %s (%d checks, %d failures, %llu cycles)\n", name, ok ? "pass" : "FAIL", bench.checks(),
+         bench.failures(), (unsigned long long)bench.cycle());
+  fflush(stdout);
+  (ok ? result.passed : result.failed)++;
+}
+
+void random_paces(Bench& bench) {
+  auto& rng = bench.rng();
+  bench.desc_pace.percent = 50 + rng() % 51;
+  bench.payload_pace.percent = 50 + rng() % 51;
+  bench.short_pace.percent = 30 + rng() % 71;
+  bench.cand_pace.percent = 30 + rng() % 71;
+  bench.read_pace.percent = 40 + rng() % 61;
+  bench.write_pace.percent = 40 + rng() % 61;
+}
+
+// Traffic with or without tails on the random planted tables
+void run_traffic(Result& result, const char* name, uint64_t seed, int packets, int entries, bool tails, bool swaps) {
+  printf("%s: seed %llu\n", name, (unsigned long long)seed);
+  fflush(stdout);
+  Bench bench(seed);
+  auto& rng = bench.rng();
+  random_paces(bench);
+  bench.reset();
+  std::vector<std::vector<uint8_t>> strings[2];
+  bench.queue_tables(0, make_image(planted_rule_set(rng, strings[0]), rng));
+  bench.queue_readback(0, 20);
+  if (swaps) {
+    bench.queue_tables(1, make_image(planted_rule_set(rng, strings[1]), rng));
+    bench.queue_readback(1, 20);
+  }
+  bench.drain();
+  uint32_t gen = swaps ? 2 * (rng() % 1000) : 0;
+  bench.scramble_tails(gen);
+
+  int last_entry = 0;
+  for (int i = 0; i < packets && bench.failures() == 0; i++) {
+    if (swaps && i > 0 && rng() % 40 == 0) gen++;
+    Packet pkt;
+    pkt.gen = gen;
+    int bank = gen & 1;
+    int pattern = rng() % 4;
+    pkt.entry = (pattern == 0) ? last_entry : (int)(rng() % entries);
+    last_entry = (pattern == 1) ? last_entry : pkt.entry;
+    if (tails) {
+      pkt.has_context = rng() % 8 != 0;
+      pkt.carry = pkt.has_context && rng() % 4 != 0;
+      pkt.advance = pkt.has_context && rng() % 5 != 0;
+      pkt.mac_error = rng() % 20 == 0;
+      pkt.truncated = rng() % 20 == 0;
+    }
+    pkt.parse_flags = rng() % 16;
+    pkt.flow_flags = rng() % 16;
+    pkt.split_last = rng() % 2;
+    int n = pick_length(rng);
+    if (tails && rng() % 3 == 0) n = rng() % 12;
+    pkt.payload = planted_payload(rng, n, strings[bank]);
+    bench.send(pkt);
+    if (i % 500 == 499) {
+      printf("  %d packets sent, cycle %llu\n", i + 1, (unsigned long long)bench.cycle());
+      fflush(stdout);
+    }
+    if (rng() % 8 == 0) bench.drain();
+  }
+  bench.drain();
+  report(result, name, bench);
+}
+
+// Short carrying segments over many flows with a fixed tail read latency
+void run_flows(Result& result, uint64_t seed, int flows, int packets, int latency) {
+  printf("carrying flows: seed %llu, %d flows, %d-cycle tail reads\n", (unsigned long long)seed, flows, latency);
+  fflush(stdout);
+  Bench bench(seed);
+  auto& rng = bench.rng();
+  bench.rsp_latency_fixed = latency;
+  bench.reset();
+  std::vector<std::vector<uint8_t>> strings;
+  bench.queue_tables(0, make_image(planted_rule_set(rng, strings), rng));
+  bench.drain();
+  // Start from settled flows, with vectors as sparse as random payload leaves them
+  bench.scramble_tails(0, 100, false);
+  for (int i = 0; i < packets; i++) {
+    Packet pkt;
+    pkt.entry = rng() % flows;
+    pkt.has_context = true;
+    pkt.carry = true;
+    pkt.advance = true;
+    pkt.payload.resize(64);
+    for (auto& b : pkt.payload) b = rng();
+    bench.send(pkt);
+  }
+  bench.drain();
+  double cycles = (double)(bench.last_beat_cycle - bench.first_beat_cycle + 1);
+  double rate = bench.payload_beats / cycles;
+  printf("  beats per cycle: %.3f (%llu beats over %.0f cycles)\n", rate, (unsigned long long)bench.payload_beats,
+         cycles);
+  if (rate < 0.99) bench.fail("carrying flows below one beat per cycle");
+  report(result, "carrying flows", bench);
+}
+
+// Full tables on random payload: rate of beats and of candidates
+void run_full(Result& result, uint64_t seed, uint64_t offsets) {
+  printf("full tables: seed %llu\n", (unsigned long long)seed);
+  fflush(stdout);
+  Bench bench(seed);
+  auto& rng = bench.rng();
+  bench.reset();
+  thr::RuleSet set = thr::full_rule_set(kBuild, rng);
+  bench.queue_tables(0, make_image(set, rng));
+  bench.drain(2000000);
+  bench.scramble_tails(0);
+  std::uniform_int_distribution<int> length(64, 1500);
+  uint64_t queued = 0;
+  while (queued < offsets + 20000) {
+    Packet pkt;
+    pkt.payload.resize(length(rng));
+    for (auto& b : pkt.payload) b = rng();
+    queued += pkt.payload.size() - 15;
+    bench.send(pkt);
+  }
+  bench.drain();
+  double cycles = (double)(bench.last_beat_cycle - bench.first_beat_cycle + 1);
+  printf("  beats per cycle: %.3f (%llu beats)\n", bench.payload_beats / cycles,
+         (unsigned long long)bench.payload_beats);
+  const double bound = 1.5 * std::pow(1.0 / 8, 4);
+  bool rate_ok = bench.payload_beats / cycles > 0.99;
+  for (int cls = 0; cls < 3; cls++) {
+    double rate = (double)bench.cand_class[cls] / bench.offsets_class[cls];
+    printf("  class %d: %llu candidates over %llu offsets, %.3g per offset (bound %.3g)\n", cls,
+           (unsigned long long)bench.cand_class[cls], (unsigned long long)bench.offsets_class[cls], rate, bound);
+    if (rate > bound || bench.offsets_class[cls] < offsets) rate_ok = false;
+  }
+  if (!rate_ok) bench.fail("full-table rates out of bounds");
+  report(result, "full tables", bench);
+}
+
+// Every Bloom bit set, so every offset of every class hits
+void run_all_hits(Result& result, uint64_t seed) {
+  printf("all hits: seed %llu\n", (unsigned long long)seed);
+  fflush(stdout);
+  Bench bench(seed);
+  auto& rng = bench.rng();
+  bench.reset();
+  std::vector<std::vector<uint8_t>> strings;
+  thr::TableImage image = make_image(planted_rule_set(rng, strings), rng);
+  for (auto& entry : image)
+    if (entry.table >= 0x20 && entry.table < 0x2c) entry.words[0] = 0xffffffffu;
+  bench.queue_tables(0, image);
+  bench.drain();
+  bench.scramble_tails(0);
+  for (int i = 0; i < 20; i++) {
+    Packet pkt;
+    pkt.payload.resize(1024);
+    for (auto& b : pkt.payload) b = rng();
+    bench.send(pkt);
+  }
+  bench.drain(500000);
+  double cycles = (double)(bench.last_beat_cycle - bench.first_beat_cycle + 1);
+  printf("  cycles per beat: %.2f (%llu beats)\n", cycles / bench.payload_beats,
+         (unsigned long long)bench.payload_beats);
+  report(result, "all hits", bench);
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  Verilated::commandArgs(argc, argv);
+  uint64_t seed = 1;
+  bool quick = false;
+  bool flows_only = false;
+  for (int i = 1; i < argc; i++) {
+    std::string arg = argv[i];
+    if (arg.rfind("--seed=", 0) == 0) seed = std::stoull(arg.substr(7));
+    if (arg == "--quick") quick = true;
+    if (arg == "--flows") flows_only = true;
+  }
+  printf("matcher testbench, %s build, seed %llu\n", kBuild.small ? "small" : "large", (unsigned long long)seed);
+  Result result;
+  if (flows_only) {
+    run_flows(result, seed * 100 + 7, kCacheEntries, quick ? 1000 : 4000, 4);
+    printf("%d passed, %d failed\n", result.passed, result.failed);
+    return result.failed == 0 ? 0 : 1;
+  }
+  run_traffic(result, "no tails", seed * 100 + 1, 400, 16, false, false);
+  run_traffic(result, "tails", seed * 100 + 2, 1500, 4, true, false);
+  run_traffic(result, "tails, many entries", seed * 100 + 3, 800, 64, true, false);
+  run_traffic(result, "swaps", seed * 100 + 4, 1500, 4, true, true);
+  run_flows(result, seed * 100 + 7, kCacheEntries, quick ? 1000 : 4000, 4);
+  run_all_hits(result, seed * 100 + 5);
+  run_full(result, seed * 100 + 6, quick ? 100000 : 1000000);
+  printf("%d passed, %d failed\n", result.passed, result.failed);
+  return result.failed == 0 ? 0 : 1;
+}

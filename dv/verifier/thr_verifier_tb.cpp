@@ -1,0 +1,962 @@
+// Verifier unit testbench
+
+#include <algorithm>
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <deque>
+#include <functional>
+#include <map>
+#include <memory>
+#include <random>
+#include <set>
+#include <string>
+#include <vector>
+
+#include "Vthr_verifier.h"
+#include "thr_build.h"
+#include "thr_table_builder.h"
+#include "thr_tables.h"
+#include "verilated.h"
+
+namespace {
+
+#ifdef THR_SMALL
+const thr::Build kBuild = thr::Build::small_build();
+constexpr int kStringIdW = 10;
+constexpr int kLanes = 2;
+#else
+const thr::Build kBuild = thr::Build::large();
+constexpr int kStringIdW = 12;
+constexpr int kLanes = 4;
+#endif
+constexpr int kWindow[3] = {4, 8, 16};
+constexpr int kMaxString = 64;
+constexpr int kPosW = 14;
+constexpr int kEvents = 4 * kLanes;
+constexpr uint64_t kWatchdog = 20000;
+
+// Packed layouts, least significant field first
+constexpr int kCandW = 512 + 7 + 15 + 2 + 32 + 16;
+constexpr int kCandValidBytes = 512;
+constexpr int kCandStart = 519;
+constexpr int kCandClass = 534;
+constexpr int kCandGen = 536;
+constexpr int kCandPkt = 568;
+constexpr int kBeatValid = kLanes * kCandW;
+constexpr int kBeatPkt = kBeatValid + kLanes;
+constexpr int kBeatEnd = kBeatPkt + 16;
+constexpr int kEventW = kStringIdW + kPosW;
+constexpr int kOutValid = kEvents * kEventW;
+constexpr int kOutPkt = kOutValid + kEvents;
+constexpr int kOutBank = kOutPkt + 16;
+constexpr int kOutEnd = kOutBank + 1;
+constexpr int kReqIndex = 576;
+constexpr int kReqTable = 592;
+constexpr int kReqBank = 600;
+constexpr int kReqWrite = 601;
+
+template <typename W>
+void put(W& wide, int lsb, int width, uint64_t value) {
+  for (int bit = 0; bit < width; bit++) {
+    uint32_t& word = wide[(lsb + bit) / 32];
+    uint32_t mask = 1u << ((lsb + bit) % 32);
+    word = (value >> bit & 1) ? (word | mask) : (word & ~mask);
+  }
+}
+
+template <typename W>
+uint64_t get(const W& wide, int lsb, int width) {
+  uint64_t value = 0;
+  for (int bit = 0; bit < width; bit++)
+    if (wide[(lsb + bit) / 32] >> ((lsb + bit) % 32) & 1) value |= uint64_t(1) << bit;
+  return value;
+}
+
+struct Candidate {
+  int bank = 0;
+  int cls = 0;
+  int start = 0;
+  int valid_bytes = kMaxString;
+  std::vector<uint8_t> bytes = std::vector<uint8_t>(kMaxString, 0);
+};
+
+struct Beat {
+  bool is_end = false;
+  uint32_t pkt_num = 0;
+  std::vector<bool> valid = std::vector<bool>(kLanes, false);
+  std::vector<Candidate> cands = std::vector<Candidate>(kLanes);
+};
+
+struct Event {
+  uint32_t id;
+  uint32_t end;
+  bool operator<(const Event& other) const {
+    return id != other.id ? id < other.id : end < other.end;
+  }
+  bool operator==(const Event& other) const { return id == other.id && end == other.end; }
+};
+
+// Strings of one bank keyed by class and window, for the independent check
+struct Reference {
+  std::map<std::vector<uint8_t>, std::vector<std::pair<uint32_t, std::vector<uint8_t>>>> groups[3];
+  std::vector<std::vector<uint8_t>> strings[3];
+
+  void load(const thr::RuleSet& set, const thr::BuiltTables& built, const std::set<uint32_t>& removed = {}) {
+    for (auto& group : groups) group.clear();
+    for (auto& list : strings) list.clear();
+    for (size_t i = 0; i < set.strings.size(); i++) {
+      if (removed.count(built.string_ids[i])) continue;
+      const auto& bytes = set.strings[i].bytes;
+      int cls = bytes.size() >= 16 ? 2 : bytes.size() >= 8 ? 1 : bytes.size() >= 4 ? 0 : -1;
+      if (cls < 0) continue;
+      std::vector<uint8_t> window(bytes.begin(), bytes.begin() + kWindow[cls]);
+      groups[cls][window].push_back({built.string_ids[i], bytes});
+      strings[cls].push_back(bytes);
+    }
+  }
+
+  std::vector<Event> expect(const Candidate& cand) const {
+    std::vector<Event> events;
+    std::vector<uint8_t> window(cand.bytes.begin(), cand.bytes.begin() + kWindow[cand.cls]);
+    auto found = groups[cand.cls].find(window);
+    if (found == groups[cand.cls].end()) return events;
+    for (const auto& [id, bytes] : found->second) {
+      int length = bytes.size();
+      int end = cand.start + length - 1;
+      if (end < 0 || length > cand.valid_bytes) continue;
+      if (!std::equal(bytes.begin(), bytes.end(), cand.bytes.begin())) continue;
+      events.push_back({id, (uint32_t)end});
+    }
+    return events;
+  }
+};
+
+class Bench {
+ public:
+  Bench(int argc, char** argv, uint64_t seed) : rng_(seed) {
+    context_ = std::make_unique<VerilatedContext>();
+    context_->commandArgs(argc, argv);
+    top_ = std::make_unique<Vthr_verifier>(context_.get());
+    top_->i_rst_n = 0;
+    top_->i_cand_valid = 0;
+    top_->i_verified_ready = 0;
+    top_->i_table_req_valid = 0;
+    for (int cycle = 0; cycle < 8; cycle++) tick();
+    top_->i_rst_n = 1;
+    tick();
+  }
+
+  ~Bench() { top_->final(); }
+
+  std::mt19937_64& rng() { return rng_; }
+  uint64_t cycle() const { return cycle_; }
+  uint64_t chain_errors() const { return chain_errors_; }
+  uint64_t bank_checks() const { return bank_checks_; }
+  void clear_chain_errors() { chain_errors_ = 0; }
+
+  int uniform(int low, int high) { return std::uniform_int_distribution<int>(low, high)(rng_); }
+  bool chance(double p) { return std::bernoulli_distribution(p)(rng_); }
+
+  // Load one bank over the table bus and read a sample back
+  bool load_bank(int bank, const thr::TableImage& image, std::string& error) {
+    std::vector<const thr::TableEntry*> mine;
+    for (const thr::TableEntry& entry : image) {
+      if (entry.table == thr::kTableH3Seed || (entry.table >= thr::kTableDispBase && entry.table < 0x3b)) {
+        if (!command(true, bank, entry.table, entry.index, entry.words, nullptr, error)) return false;
+        if (entry.table != thr::kTableH3Seed) mine.push_back(&entry);
+      }
+    }
+    for (size_t i = 0; i < mine.size(); i += 1 + uniform(0, 12)) {
+      const thr::TableEntry& entry = *mine[i];
+      thr::TableWords read{};
+      if (!command(false, bank, entry.table, entry.index, entry.words, &read, error)) return false;
+      thr::TableWords want = defined(entry);
+      if (read != want) {
+        char text[160];
+        snprintf(text, sizeof text, "readback of table 0x%02x index %u bank %d differs (W0 %08x, want %08x)",
+                 entry.table, entry.index, bank, read[0], want[0]);
+        error = text;
+        return false;
+      }
+    }
+    return true;
+  }
+
+  // Drive beats while checking results, optionally with table writes in between
+  struct RunStats {
+    uint64_t first = 0, last = 0, candidates = 0, events = 0, packets = 0;
+  };
+
+  bool run(const std::vector<Beat>& beats, const Reference* refs, double in_rate, double out_rate,
+           std::string& error, RunStats* stats = nullptr,
+           std::deque<std::pair<int, thr::TableEntry>>* writes = nullptr) {
+    // Expected events and bank per packet from the reference
+    std::deque<std::pair<uint32_t, std::vector<Event>>> expected;
+    std::deque<int> expected_bank;
+    std::vector<Event> current;
+    int current_bank = -1;
+    for (const Beat& beat : beats) {
+      if (beat.is_end) {
+        expected.push_back({beat.pkt_num, current});
+        expected_bank.push_back(current_bank);
+        current.clear();
+        current_bank = -1;
+        continue;
+      }
+      for (int lane = 0; lane < kLanes; lane++) {
+        if (!beat.valid[lane]) continue;
+        if (current_bank < 0) current_bank = beat.cands[lane].bank;
+        auto events = refs[beat.cands[lane].bank].expect(beat.cands[lane]);
+        current.insert(current.end(), events.begin(), events.end());
+      }
+    }
+
+    size_t next = 0;
+    std::vector<Event> seen;
+    std::map<uint32_t, uint32_t> last_end;
+    uint64_t idle = 0, last_out = cycle_;
+    bool started = false;
+    int write_wait = -1;
+    bool holding = false;
+    RunStats local;
+    while (next < beats.size() || !expected.empty() || (writes && !writes->empty())) {
+      if (++idle > kWatchdog) {
+        error = "watchdog: no progress for " + std::to_string(kWatchdog) + " cycles";
+        return false;
+      }
+
+      // Table writes share the cycle loop with traffic
+      top_->i_table_req_valid = 0;
+      if (writes && !writes->empty()) {
+        if (write_wait < 0) {
+          drive_request(true, writes->front().first, writes->front().second.table,
+                        writes->front().second.index, writes->front().second.words);
+          top_->i_table_req_valid = 1;
+          write_wait = 0;
+        }
+      }
+
+      bool drive = next < beats.size() && (holding || chance(in_rate));
+      holding = drive;
+      top_->i_cand_valid = drive;
+      if (drive) pack(beats[next]);
+      top_->i_verified_ready = chance(out_rate);
+      top_->i_clk = 0;
+      top_->eval();
+      bool accepted = drive && top_->o_cand_ready;
+      bool delivered = top_->o_verified_valid && top_->i_verified_ready;
+      bool acked = top_->o_table_ack;
+
+      if (accepted) {
+        if (!started) local.first = cycle_;
+        started = true;
+        for (int lane = 0; lane < kLanes; lane++) local.candidates += beats[next].valid[lane];
+        next++;
+        idle = 0;
+        holding = false;
+      }
+      if (delivered) {
+        idle = 0;
+        last_out = cycle_;
+        const auto& out = top_->o_verified;
+        bool is_end = get(out, kOutEnd, 1);
+        uint32_t pkt = get(out, kOutPkt, 16);
+        if (expected.empty()) {
+          error = "output after the last end marker";
+          return false;
+        }
+        if (pkt != expected.front().first) {
+          error = "beat of packet " + std::to_string(pkt) + " while packet " +
+                  std::to_string(expected.front().first) + " is open";
+          return false;
+        }
+        if (is_end) {
+          if (get(out, kOutValid, kEvents) != 0) {
+            error = "end marker with events";
+            return false;
+          }
+          auto want = expected.front().second;
+          std::sort(want.begin(), want.end());
+          std::sort(seen.begin(), seen.end());
+          if (want != seen) {
+            error = "packet " + std::to_string(pkt) + ": " + std::to_string(seen.size()) +
+                    " events, expected " + std::to_string(want.size());
+            for (const Event& event : want)
+              if (!std::binary_search(seen.begin(), seen.end(), event))
+                error += ", missed " + std::to_string(event.id) + "@" + std::to_string(event.end);
+            for (const Event& event : seen)
+              if (!std::binary_search(want.begin(), want.end(), event))
+                error += ", false " + std::to_string(event.id) + "@" + std::to_string(event.end);
+            return false;
+          }
+          local.events += seen.size();
+          local.packets++;
+          seen.clear();
+          last_end.clear();
+          expected.pop_front();
+          expected_bank.pop_front();
+        } else {
+          uint64_t valid = get(out, kOutValid, kEvents);
+          if (valid == 0) {
+            error = "beat without events or end marker";
+            return false;
+          }
+          int bank = int(get(out, kOutBank, 1));
+          if (bank != expected_bank.front()) {
+            error = "event beat of packet " + std::to_string(pkt) + " in bank " + std::to_string(bank) +
+                    ", expected " + std::to_string(expected_bank.front());
+            return false;
+          }
+          bank_checks_++;
+          for (int slot = 0; slot < kEvents; slot++) {
+            if (!(valid >> slot & 1)) continue;
+            Event event{(uint32_t)get(out, slot * kEventW + kPosW, kStringIdW),
+                        (uint32_t)get(out, slot * kEventW, kPosW)};
+            auto found = last_end.find(event.id);
+            if (found != last_end.end() && found->second >= event.end) {
+              error = "string " + std::to_string(event.id) + " ends at " + std::to_string(event.end) +
+                      " after " + std::to_string(found->second);
+              return false;
+            }
+            last_end[event.id] = event.end;
+            seen.push_back(event);
+          }
+        }
+      }
+      if (write_wait >= 0) {
+        bool owned = writes->front().second.table != thr::kTableH3Seed;
+        if (acked && !owned) {
+          error = "seed write acknowledged by the verifier";
+          return false;
+        }
+        if ((owned && acked) || (!owned && write_wait == 3)) {
+          writes->pop_front();
+          write_wait = -1;
+          idle = 0;
+        } else if (++write_wait > 16) {
+          error = "table write not acknowledged";
+          return false;
+        }
+      }
+      top_->i_clk = 1;
+      top_->eval();
+      cycle_++;
+      if (top_->o_table_chain_error) chain_errors_++;
+      if (cycle_ % 100000 == 0) printf("  cycle %llu, %zu of %zu beats sent\n", (unsigned long long)cycle_, next, beats.size());
+    }
+    top_->i_cand_valid = 0;
+    local.last = last_out;
+    if (stats) *stats = local;
+    return true;
+  }
+
+ private:
+  void tick() {
+    top_->i_clk = 0;
+    top_->eval();
+    top_->i_clk = 1;
+    top_->eval();
+    cycle_++;
+    if (top_->o_table_chain_error) chain_errors_++;
+  }
+
+  void drive_request(bool write, int bank, uint8_t table, uint32_t index, const thr::TableWords& words) {
+    auto& req = top_->i_table_req;
+    for (int word = 0; word < thr::kTableWords; word++) put(req, word * 32, 32, write ? words[word] : 0);
+    put(req, kReqIndex, 16, index);
+    put(req, kReqTable, 8, table);
+    put(req, kReqBank, 1, bank);
+    put(req, kReqWrite, 1, write);
+  }
+
+  bool command(bool write, int bank, uint8_t table, uint32_t index, const thr::TableWords& words,
+               thr::TableWords* read, std::string& error) {
+    bool owned = table != thr::kTableH3Seed;
+    drive_request(write, bank, table, index, words);
+    top_->i_table_req_valid = 1;
+    tick();
+    top_->i_table_req_valid = 0;
+    for (int wait = 0; wait < 16; wait++) {
+      top_->i_clk = 0;
+      top_->eval();
+      bool acked = top_->o_table_ack;
+      if (acked && read)
+        for (int word = 0; word < thr::kTableWords; word++) (*read)[word] = top_->o_table_rdata[word];
+      if (!acked) {
+        for (int word = 0; word < thr::kTableWords; word++)
+          if (top_->o_table_rdata[word] != 0) {
+            error = "table read data outside an acknowledge";
+            return false;
+          }
+      }
+      tick();
+      if (acked && !owned) {
+        error = "seed write acknowledged by the verifier";
+        return false;
+      }
+      if (acked) return true;
+      if (!owned && wait == 3) return true;
+    }
+    error = "table command not acknowledged";
+    return false;
+  }
+
+  // Entry words with only the defined bits
+  thr::TableWords defined(const thr::TableEntry& entry) const {
+    thr::TableWords words{};
+    uint32_t bucket_mask = (1u << kBuild.bucket_w()) - 1;
+    int cls = (entry.table & 3);
+    if (entry.table >= thr::kTableLinkBase) {
+      words[0] = entry.words[0] & (bucket_mask | 1u << 31);
+    } else if (entry.table >= thr::kTableSigBase) {
+      words[0] = entry.words[0] & 0x0fff00ff;
+      int kept = cls == 0 ? 7 : cls == 1 ? 15 : 64;
+      for (int byte = 0; byte < kept; byte++)
+        words[1 + byte / 4] |= entry.words[1 + byte / 4] & (0xffu << 8 * (byte % 4));
+    } else {
+      words[0] = entry.words[0] & bucket_mask;
+    }
+    return words;
+  }
+
+  void pack(const Beat& beat) {
+    auto& wide = top_->i_cand;
+    put(wide, kBeatEnd, 1, beat.is_end);
+    put(wide, kBeatPkt, 16, beat.pkt_num);
+    for (int lane = 0; lane < kLanes; lane++) {
+      const Candidate& cand = beat.cands[lane];
+      int base = lane * kCandW;
+      put(wide, kBeatValid + lane, 1, beat.valid[lane]);
+      for (int byte = 0; byte < kMaxString; byte++) put(wide, base + 8 * byte, 8, cand.bytes[byte]);
+      put(wide, base + kCandValidBytes, 7, cand.valid_bytes);
+      put(wide, base + kCandStart, 15, (uint32_t)cand.start & 0x7fff);
+      put(wide, base + kCandClass, 2, cand.cls);
+      put(wide, base + kCandGen, 32, cand.bank + 2 * (beat.pkt_num % 7));
+      put(wide, base + kCandPkt, 16, beat.pkt_num);
+    }
+  }
+
+  std::mt19937_64 rng_;
+  std::unique_ptr<VerilatedContext> context_;
+  std::unique_ptr<Vthr_verifier> top_;
+  uint64_t cycle_ = 0;
+  uint64_t chain_errors_ = 0;
+  uint64_t bank_checks_ = 0;
+};
+
+// Test tables and traffic
+
+std::vector<uint8_t> random_bytes(Bench& bench, int length) {
+  std::vector<uint8_t> bytes(length);
+  for (uint8_t& byte : bytes) byte = bench.uniform(0, 255);
+  return bytes;
+}
+
+// Prefix groups of one to five and longer, and prefixes shared across classes
+thr::RuleSet group_rule_set(Bench& bench, bool long_groups) {
+  thr::RuleSet set;
+  std::set<std::vector<uint8_t>> seen;
+  auto add = [&](const std::vector<uint8_t>& bytes) {
+    if (seen.insert(bytes).second) set.strings.push_back({bytes, 0, 16383});
+  };
+  int count[3] = {0, 0, 0};
+  int limit = kBuild.class_strings / 2;
+  auto add_group = [&](int cls, int size) {
+    std::vector<uint8_t> window = random_bytes(bench, kWindow[cls]);
+    int max_len = cls == 0 ? 7 : cls == 1 ? 15 : 64;
+    for (int member = 0, tries = 0; member < size && count[cls] < limit && tries < 1000; tries++) {
+      std::vector<uint8_t> bytes = window;
+      int length = bench.uniform(kWindow[cls], max_len);
+      while ((int)bytes.size() < length) bytes.push_back(bench.uniform(0, 255));
+      size_t before = seen.size();
+      add(bytes);
+      if (seen.size() > before) count[cls]++, member++;
+    }
+  };
+  for (int cls = 0; cls < 3; cls++) {
+    for (int size = 1; size <= 5; size++)
+      for (int repeat = 0; repeat < 3; repeat++) add_group(cls, size);
+    if (long_groups) {
+      add_group(cls, 9);
+      add_group(cls, 17);
+    }
+    if (cls == 2 && long_groups) add_group(cls, 32);
+  }
+
+  // Strings that share their first bytes across classes
+  for (int shared = 0; shared < 6; shared++) {
+    std::vector<uint8_t> stem = random_bytes(bench, 64);
+    for (int length : {4, 6, 8, 12, 16, 40, 64}) {
+      int cls = length >= 16 ? 2 : length >= 8 ? 1 : 0;
+      if (count[cls] >= limit) continue;
+      size_t before = seen.size();
+      add(std::vector<uint8_t>(stem.begin(), stem.begin() + length));
+      if (seen.size() > before) count[cls]++;
+    }
+  }
+
+  // Nested strings, each a prefix of the next
+  for (int cls = 0; cls < 3; cls++) {
+    std::vector<uint8_t> stem = random_bytes(bench, 64);
+    int max_len = cls == 0 ? 7 : cls == 1 ? 15 : 64;
+    for (int length = kWindow[cls]; length <= max_len && count[cls] < limit; length += cls == 2 ? 7 : 1) {
+      size_t before = seen.size();
+      add(std::vector<uint8_t>(stem.begin(), stem.begin() + length));
+      if (seen.size() > before) count[cls]++;
+    }
+  }
+
+  // Random fill
+  for (int cls = 0; cls < 3; cls++) {
+    int min_len = kWindow[cls], max_len = cls == 0 ? 7 : cls == 1 ? 15 : 64;
+    while (count[cls] < limit) {
+      size_t before = seen.size();
+      add(random_bytes(bench, bench.uniform(min_len, max_len)));
+      if (seen.size() > before) count[cls]++;
+    }
+  }
+  return set;
+}
+
+// One candidate of a chosen kind
+Candidate make_candidate(Bench& bench, const Reference& ref, int bank) {
+  Candidate cand;
+  cand.bank = bank;
+  cand.cls = bench.uniform(0, 2);
+  cand.bytes = random_bytes(bench, kMaxString);
+  int kind = bench.uniform(0, 9);
+  const auto& groups = ref.groups[cand.cls];
+  if (kind < 6 && !ref.strings[cand.cls].empty()) {
+    // Planted string, sometimes followed by another group member
+    const auto& list = ref.strings[cand.cls];
+    const auto& bytes = list[bench.uniform(0, list.size() - 1)];
+    std::copy(bytes.begin(), bytes.end(), cand.bytes.begin());
+    if (kind == 5) {
+      std::vector<uint8_t> window(bytes.begin(), bytes.begin() + kWindow[cand.cls]);
+      const auto& members = groups.at(window);
+      const auto& other = members[bench.uniform(0, members.size() - 1)].second;
+      std::copy(other.begin(), other.end(), cand.bytes.begin());
+    }
+  } else if (kind < 8 && !groups.empty()) {
+    // Window of a group with a wrong tail
+    auto it = groups.begin();
+    std::advance(it, bench.uniform(0, groups.size() - 1));
+    std::copy(it->first.begin(), it->first.end(), cand.bytes.begin());
+  }
+
+  // Valid bytes, sometimes ending inside the string
+  cand.valid_bytes = kMaxString;
+  if (bench.chance(0.25)) cand.valid_bytes = bench.uniform(kWindow[cand.cls], kMaxString);
+  for (int byte = cand.valid_bytes; byte < kMaxString; byte++) cand.bytes[byte] = 0;
+  return cand;
+}
+
+// Packets of random candidates with increasing starts, both banks mixed
+std::vector<Beat> random_traffic(Bench& bench, const Reference* refs, int packets, uint32_t& pkt_num,
+                                 bool both_banks, int only_bank = 0) {
+  std::vector<Beat> beats;
+  for (int packet = 0; packet < packets; packet++) {
+    int bank = both_banks ? bench.uniform(0, 1) : only_bank;
+    int count = bench.uniform(0, 40);
+    std::set<int> starts;
+    while ((int)starts.size() < count) starts.insert(bench.uniform(-63, 3000));
+    std::vector<Candidate> cands;
+    for (int start : starts) {
+      Candidate cand = make_candidate(bench, refs[bank], bank);
+      cand.start = start;
+      cands.push_back(cand);
+    }
+    size_t next = 0;
+    while (next < cands.size()) {
+      Beat beat;
+      beat.pkt_num = pkt_num;
+      for (int lane = 0; lane < kLanes && next < cands.size(); lane++) {
+        if (bench.chance(0.2)) continue;
+        beat.valid[lane] = true;
+        beat.cands[lane] = cands[next++];
+      }
+      if (std::find(beat.valid.begin(), beat.valid.end(), true) != beat.valid.end()) beats.push_back(beat);
+    }
+    Beat end;
+    end.is_end = true;
+    end.pkt_num = pkt_num;
+    beats.push_back(end);
+    pkt_num = (pkt_num + 1) & 0xffff;
+  }
+  return beats;
+}
+
+// Every offset of a payload in every class, lanes filled in order
+std::vector<Beat> every_offset(Bench& bench, int bank, int packets, int length, bool all_a, uint32_t& pkt_num) {
+  std::vector<Beat> beats;
+  for (int packet = 0; packet < packets; packet++) {
+    std::vector<uint8_t> payload = all_a ? std::vector<uint8_t>(length, 'A') : random_bytes(bench, length);
+    Beat beat;
+    int lane = 0;
+    auto flush = [&]() {
+      if (lane > 0) beats.push_back(beat);
+      beat = Beat();
+      lane = 0;
+    };
+    for (int start = 0; start < length; start++) {
+      for (int cls = 0; cls < 3; cls++) {
+        if (start + kWindow[cls] > length) continue;
+        Candidate cand;
+        cand.bank = bank;
+        cand.cls = cls;
+        cand.start = start;
+        cand.valid_bytes = std::min(kMaxString, length - start);
+        for (int byte = 0; byte < cand.valid_bytes; byte++) cand.bytes[byte] = payload[start + byte];
+        beat.pkt_num = pkt_num;
+        beat.valid[lane] = true;
+        beat.cands[lane] = cand;
+        if (++lane == kLanes) flush();
+      }
+    }
+    flush();
+    Beat end;
+    end.is_end = true;
+    end.pkt_num = pkt_num;
+    beats.push_back(end);
+    pkt_num = (pkt_num + 1) & 0xffff;
+  }
+  return beats;
+}
+
+thr::RuleSet all_a_rule_set(int group) {
+  thr::RuleSet set;
+  for (int base : {4, 8, 16})
+    for (int member = 0; member < group; member++)
+      set.strings.push_back({std::vector<uint8_t>(base + member, 'A'), 0, 16383});
+  return set;
+}
+
+bool build(Bench& bench, const thr::RuleSet& set, thr::BuiltTables& built, std::string& error) {
+  built = thr::build_tables(kBuild, set, bench.rng());
+  if (!built.ok) {
+    error = "table build failed: " + built.error;
+    return false;
+  }
+  return true;
+}
+
+// Chain of nine buckets: the builder's eight, then one more linked by hand
+bool extend_chain(thr::TableImage& image, const std::vector<uint8_t>& window, uint32_t extra_id,
+                  std::string& error) {
+  const int cls = 2;
+  const int buckets = kBuild.buckets;
+  std::vector<int> link(buckets, -1);
+  std::vector<bool> used(buckets, false), target(buckets, false);
+  std::map<int, thr::TableEntry*> sig, links;
+  for (thr::TableEntry& entry : image) {
+    if (entry.table == thr::kTableLinkBase + cls) {
+      links[entry.index] = &entry;
+      if (entry.words[0] >> 31) {
+        link[entry.index] = entry.words[0] & (buckets - 1);
+        target[link[entry.index]] = true;
+      }
+    }
+    if (entry.table == thr::kTableSigBase + cls) {
+      sig[entry.index] = &entry;
+      if (entry.words[0] & 1) used[entry.index / 4] = true;
+    }
+  }
+  for (int first = 0; first < buckets; first++) {
+    if (link[first] < 0 || target[first]) continue;
+    std::vector<int> chain{first};
+    while (link[chain.back()] >= 0) chain.push_back(link[chain.back()]);
+    const thr::TableEntry* head = sig[first * 4];
+    bool ours = true;
+    for (int byte = 0; byte < 16; byte++)
+      if ((head->words[1 + byte / 4] >> 8 * (byte % 4) & 0xff) != window[byte]) ours = false;
+    if (!ours || chain.size() != 8) continue;
+    for (int spare = 0; spare < buckets; spare++) {
+      if (used[spare] || link[spare] >= 0 || target[spare]) continue;
+      links[chain.back()]->words[0] = (uint32_t)spare | 1u << 31;
+      thr::TableEntry* entry = sig[spare * 4];
+      entry->words.fill(0);
+      entry->words[0] = 1 | 20u << 1 | extra_id << 16;
+      for (int byte = 0; byte < 20; byte++)
+        entry->words[1 + byte / 4] |= uint32_t(byte < 16 ? window[byte] : 0x5a) << 8 * (byte % 4);
+      return true;
+    }
+  }
+  error = "no eight-bucket chain to extend";
+  return false;
+}
+
+// Empty one bucket in the middle of an eight-bucket chain, so the walk stops there
+bool break_chain(thr::TableImage& image, const std::vector<uint8_t>& window, int step,
+                 std::set<uint32_t>& removed, std::string& error) {
+  const int cls = 2;
+  const int buckets = kBuild.buckets;
+  std::vector<int> link(buckets, -1);
+  std::vector<bool> target(buckets, false);
+  std::map<int, thr::TableEntry*> sig;
+  for (thr::TableEntry& entry : image) {
+    if (entry.table == thr::kTableLinkBase + cls && entry.words[0] >> 31) {
+      link[entry.index] = entry.words[0] & (buckets - 1);
+      target[link[entry.index]] = true;
+    }
+    if (entry.table == thr::kTableSigBase + cls) sig[entry.index] = &entry;
+  }
+  for (int first = 0; first < buckets; first++) {
+    if (link[first] < 0 || target[first]) continue;
+    std::vector<int> chain{first};
+    while (link[chain.back()] >= 0) chain.push_back(link[chain.back()]);
+    bool ours = chain.size() == 8;
+    for (int byte = 0; byte < 16 && ours; byte++)
+      if ((sig[first * 4]->words[1 + byte / 4] >> 8 * (byte % 4) & 0xff) != window[byte]) ours = false;
+    if (!ours) continue;
+    for (size_t index = step; index < chain.size(); index++)
+      for (int slot = 0; slot < 4; slot++)
+        if (sig[chain[index] * 4 + slot]->words[0] & 1) removed.insert(sig[chain[index] * 4 + slot]->words[0] >> 16 & 0xfff);
+    for (int slot = 0; slot < 4; slot++) sig[chain[step] * 4 + slot]->words.fill(0);
+    return true;
+  }
+  error = "no eight-bucket chain to break";
+  return false;
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  uint64_t seed = 1;
+  for (int i = 1; i < argc; i++)
+    if (std::string(argv[i]).rfind("+seed=", 0) == 0) seed = std::stoull(argv[i] + 6);
+
+  Bench bench(argc, argv, seed);
+  int passed = 0, failed = 0;
+  auto report = [&](const std::string& name, bool ok, const std::string& error) {
+    printf("%s: %s%s%s\n", name.c_str(), ok ? "pass" : "FAIL", ok ? "" : ": ", ok ? "" : error.c_str());
+    ok ? passed++ : failed++;
+
+    // The design is left mid-stream by a failed run, so the tests after it stop
+    if (!ok) {
+      printf("stopping after the first failure\n%d passed, %d failed\n", passed, failed);
+      fflush(stdout);
+      std::exit(1);
+    }
+    fflush(stdout);
+  };
+  printf("verifier testbench, %s build, %d lanes, seed %llu\n", kBuild.small ? "small" : "large", kLanes,
+         (unsigned long long)seed);
+
+  Reference refs[2];
+  thr::RuleSet sets[2];
+  thr::BuiltTables built[2];
+  uint32_t pkt_num = 0;
+  std::string error;
+  bool ok;
+
+  // Group tables in both banks
+  for (int bank = 0; bank < 2; bank++) {
+    sets[bank] = group_rule_set(bench, true);
+    ok = build(bench, sets[bank], built[bank], error) && bench.load_bank(bank, built[bank].image, error);
+    if (ok) refs[bank].load(sets[bank], built[bank]);
+    report("load bank " + std::to_string(bank) + " with prefix groups", ok, error);
+  }
+
+  // Random candidates, both banks, backpressure on both sides
+  {
+    auto beats = random_traffic(bench, refs, 400, pkt_num, true);
+    Bench::RunStats stats;
+    ok = bench.run(beats, refs, 0.8, 0.6, error, &stats);
+    printf("  %llu candidates, %llu events in %llu packets\n", (unsigned long long)stats.candidates,
+           (unsigned long long)stats.events, (unsigned long long)stats.packets);
+    if (ok && stats.events == 0) ok = false, error = "no event confirmed";
+    report("random candidates in both banks", ok, error);
+  }
+
+  // Full speed, no backpressure
+  {
+    auto beats = random_traffic(bench, refs, 200, pkt_num, true);
+    ok = bench.run(beats, refs, 1.0, 1.0, error);
+    report("random candidates at full rate", ok, error);
+  }
+
+  // Heavy output backpressure
+  {
+    auto beats = random_traffic(bench, refs, 100, pkt_num, true);
+    ok = bench.run(beats, refs, 1.0, 0.1, error);
+    report("random candidates, output mostly held", ok, error);
+  }
+  ok = bench.chain_errors() == 0;
+  report("no chain error with the builder's tables", ok, std::to_string(bench.chain_errors()) + " pulses");
+
+  // Rewrite bank 1 while bank 0 carries traffic
+  {
+    thr::RuleSet set = group_rule_set(bench, false);
+    thr::BuiltTables fresh;
+    ok = build(bench, set, fresh, error);
+    if (ok) {
+      std::deque<std::pair<int, thr::TableEntry>> writes;
+      for (const thr::TableEntry& entry : fresh.image)
+        if (entry.table == thr::kTableH3Seed || (entry.table >= thr::kTableDispBase && entry.table < 0x3b))
+          writes.push_back({1, entry});
+      auto beats = random_traffic(bench, refs, 600, pkt_num, false, 0);
+      ok = bench.run(beats, refs, 0.9, 0.8, error, nullptr, &writes);
+      if (ok) {
+        sets[1] = set;
+        built[1] = fresh;
+        refs[1].load(sets[1], built[1]);
+        beats = random_traffic(bench, refs, 200, pkt_num, true);
+        ok = bench.run(beats, refs, 0.9, 0.8, error);
+      }
+    }
+    report("bank 1 rewritten under bank 0 traffic", ok, error);
+  }
+
+  // Nine-bucket chain: the ninth bucket is not read and the chain error pulses
+  {
+    thr::RuleSet set = group_rule_set(bench, true);
+    thr::BuiltTables chain;
+    ok = build(bench, set, chain, error);
+    std::vector<uint8_t> window;
+    if (ok) {
+      Reference probe;
+      probe.load(set, chain);
+      for (const auto& [key, members] : probe.groups[2])
+        if (members.size() == 32) window = key;
+      uint32_t extra_id = 2 * kBuild.class_strings + kBuild.class_strings - 1;
+      ok = !window.empty() && extend_chain(chain.image, window, extra_id, error) &&
+           bench.load_bank(0, chain.image, error);
+      if (window.empty()) error = "no group of 32 strings";
+    }
+    if (ok) {
+      refs[0].load(set, chain);
+      bench.clear_chain_errors();
+      std::vector<Beat> beats;
+      for (int packet = 0; packet < 20; packet++) {
+        Beat beat;
+        beat.pkt_num = pkt_num;
+        for (int lane = 0; lane < kLanes; lane++) {
+          Candidate cand;
+          cand.cls = 2;
+          cand.start = 100 * lane + packet;
+          cand.bytes = random_bytes(bench, kMaxString);
+          std::copy(window.begin(), window.end(), cand.bytes.begin());
+          if (lane == 1) {
+            for (int byte = 16; byte < 20; byte++) cand.bytes[byte] = 0x5a;
+          } else {
+            const auto& members = refs[0].groups[2].at(window);
+            const auto& bytes = members[bench.uniform(0, members.size() - 1)].second;
+            std::copy(bytes.begin(), bytes.end(), cand.bytes.begin());
+          }
+          beat.valid[lane] = true;
+          beat.cands[lane] = cand;
+        }
+        beats.push_back(beat);
+        Beat end;
+        end.is_end = true;
+        end.pkt_num = pkt_num;
+        beats.push_back(end);
+        pkt_num = (pkt_num + 1) & 0xffff;
+      }
+      ok = bench.run(beats, refs, 1.0, 0.7, error);
+      printf("  %llu chain error pulses\n", (unsigned long long)bench.chain_errors());
+      if (ok && bench.chain_errors() == 0) ok = false, error = "chain error never pulsed";
+    }
+    report("chain longer than eight buckets", ok, error);
+  }
+
+  // Chain broken in its fourth bucket: the strings after it are not found
+  {
+    thr::RuleSet set = group_rule_set(bench, true);
+    thr::BuiltTables chain;
+    ok = build(bench, set, chain, error);
+    std::vector<uint8_t> window;
+    std::set<uint32_t> removed;
+    if (ok) {
+      Reference probe;
+      probe.load(set, chain);
+      for (const auto& [key, members] : probe.groups[2])
+        if (members.size() == 32) window = key;
+      ok = !window.empty() && break_chain(chain.image, window, 3, removed, error) &&
+           bench.load_bank(1, chain.image, error);
+      if (window.empty()) error = "no group of 32 strings";
+    }
+    if (ok) {
+      refs[1].load(set, chain, removed);
+      Reference full;
+      full.load(set, chain);
+      const auto& members = full.groups[2].at(window);
+      std::vector<Beat> beats;
+      for (int packet = 0; packet < 40; packet++) {
+        Beat beat;
+        beat.pkt_num = pkt_num;
+        for (int lane = 0; lane < kLanes; lane++) {
+          Candidate cand;
+          cand.bank = 1;
+          cand.cls = 2;
+          cand.start = 100 * lane + packet;
+          cand.bytes = random_bytes(bench, kMaxString);
+          const auto& bytes = members[bench.uniform(0, members.size() - 1)].second;
+          std::copy(bytes.begin(), bytes.end(), cand.bytes.begin());
+          beat.valid[lane] = true;
+          beat.cands[lane] = cand;
+        }
+        beats.push_back(beat);
+        Beat end;
+        end.is_end = true;
+        end.pkt_num = pkt_num;
+        beats.push_back(end);
+        pkt_num = (pkt_num + 1) & 0xffff;
+      }
+      Bench::RunStats stats;
+      ok = bench.run(beats, refs, 1.0, 0.7, error, &stats);
+      printf("  %zu strings past the gap, %llu events\n", removed.size(), (unsigned long long)stats.events);
+    }
+    report("chain walk stops at a bucket without the window", ok, error);
+  }
+
+  // Throughput with every offset hitting in every class
+  const double budget = 27.0;
+  const int beat_cands = 3 * kBuild.beat_bytes;
+  for (int group : {1, 2, 4}) {
+    thr::RuleSet set = all_a_rule_set(group);
+    thr::BuiltTables tables;
+    ok = build(bench, set, tables, error) && bench.load_bank(0, tables.image, error);
+    Bench::RunStats stats;
+    if (ok) {
+      refs[0].load(set, tables);
+      auto beats = every_offset(bench, 0, 4, 1500, true, pkt_num);
+      ok = bench.run(beats, refs, 1.0, 1.0, error, &stats);
+    }
+    double per_beat = 0;
+    if (ok) {
+      per_beat = double(stats.last - stats.first + 1) / (double(stats.candidates) / beat_cands);
+      printf("  all 'A', groups of %d: %llu candidates, %llu events, %.2f cycles per %d-byte beat (budget %.0f)\n",
+             group, (unsigned long long)stats.candidates, (unsigned long long)stats.events, per_beat,
+             kBuild.beat_bytes, budget);
+      if (per_beat > budget) ok = false, error = "throughput below 4% of line rate";
+    }
+    report("every offset hits, groups of " + std::to_string(group), ok, error);
+  }
+
+  // Every Bloom bit set: every offset is a false candidate against full tables
+  {
+    thr::RuleSet set = thr::full_rule_set(kBuild, bench.rng());
+    thr::BuiltTables tables;
+    ok = build(bench, set, tables, error) && bench.load_bank(1, tables.image, error);
+    Bench::RunStats stats;
+    if (ok) {
+      refs[1].load(set, tables);
+      auto beats = every_offset(bench, 1, 4, 1500, false, pkt_num);
+      ok = bench.run(beats, refs, 1.0, 1.0, error, &stats);
+    }
+    if (ok) {
+      double per_beat = double(stats.last - stats.first + 1) / (double(stats.candidates) / beat_cands);
+      printf("  every Bloom bit set, random payload: %llu candidates, %.2f cycles per %d-byte beat (budget %.0f)\n",
+             (unsigned long long)stats.candidates, per_beat, kBuild.beat_bytes, budget);
+      if (per_beat > budget) ok = false, error = "throughput below 4% of line rate";
+    }
+    report("every offset a false candidate, full tables", ok, error);
+  }
+
+  report("bank checked on event transfers", bench.bank_checks() > 0,
+         std::to_string(bench.bank_checks()) + " transfers");
+  printf("%d passed, %d failed\n", passed, failed);
+  return failed ? 1 : 0;
+}

@@ -1,0 +1,125 @@
+// Rule correlator types
+
+package thr_correlator_pkg;
+
+  import thr_pkg::*;
+
+  // Walker geometry
+  localparam int EXPANDERS = 4;
+  localparam int LIST_BANKS = 8;
+  localparam int LIST_BANK_W = $clog2(LIST_BANKS);
+  localparam int LIST_ROWS = RULE_LIST_WORDS / LIST_BANKS;
+  localparam int LIST_ROW_W = RULE_LIST_W - LIST_BANK_W;
+  localparam int LIST_COUNT_W = 13;
+  localparam int COLUMN_RULE_W = RULE_ID_W - 2;
+
+  // Scoreboard geometry, rule ID mod 16 picks the bank
+  localparam int SUB_BANKS = 16;
+  localparam int SUB_W = $clog2(SUB_BANKS);
+  localparam int LOCAL_W = RULE_ID_W - SUB_W;
+  localparam int LOCAL_RULES = RULES / SUB_BANKS;
+
+  // Bloom-class strings seen by the filter
+  localparam int BLOOM_STRINGS = BLOOM_CLASSES * CLASS_STRINGS;
+  localparam int BLOOM_ID_W = $clog2(BLOOM_STRINGS);
+  localparam int FILTER_PORTS = VERIFIED_EVENTS_PER_BEAT;
+
+  // End-position window
+  typedef struct packed {
+    logic [POS_W-1:0] hi;
+    logic [POS_W-1:0] lo;
+  } window_t;
+
+  // String table word used by the walker
+  typedef struct packed {
+    logic [LIST_COUNT_W-1:0] count;
+    logic [RULE_LIST_W-1:0]  pointer;
+  } list_ref_t;
+
+  // Rule-list column
+  typedef struct packed {
+    logic [COLUMN_RULE_W-1:0] rule;
+    logic [1:0]               slot;
+    logic                     valid;
+  } column_t;
+
+  typedef column_t [RULE_COLUMNS-1:0] list_word_t;
+
+  // Rule-table entry
+  typedef struct packed {
+    window_t [RULE_SLOTS-1:0] windows;
+    logic [CLASS_ID_W-1:0]    header_class;
+    logic [RULE_SLOTS-1:0]    mask;
+    logic                     valid;
+  } rule_t;
+
+  // Scoreboard word
+  typedef struct packed {
+    logic                  fired;
+    logic [RULE_SLOTS-1:0] slots;
+  } score_t;
+
+  // Short events a packet can carry, one per short string
+  localparam int SHORT_PACKET_EVENTS = SHORT_ENTRIES;
+  localparam int SHORT_COUNT_W = $clog2(SHORT_PACKET_EVENTS + 1);
+  localparam int SHORT_WINDOW_W = $clog2(SHORT_EVENTS_PER_BEAT + 1);
+
+  // Filter output, the events that passed in one beat or an end marker
+  typedef struct packed {
+    logic                             is_end;
+    logic                             bank;
+    logic [FILTER_PORTS-1:0]          pass;
+    string_event_t [FILTER_PORTS-1:0] events;
+  } pass_vec_t;
+
+  // Short event as queued, with the bank of its packet
+  typedef struct packed {
+    logic          bank;
+    string_event_t event_data;
+  } short_event_t;
+
+  // Event for an expander, optionally followed by the packet marker
+  typedef struct packed {
+    logic          marker;
+    logic          valid;
+    logic          bank;
+    string_event_t event_data;
+  } walk_event_t;
+
+  // Rule-list walk of one event
+  typedef struct packed {
+    logic                    marker;
+    logic                    bank;
+    logic [LIST_COUNT_W-1:0] count;
+    logic [RULE_LIST_W-1:0]  pointer;
+    logic [POS_W-1:0]        end_pos;
+  } job_t;
+
+  // Rule-list read on one bank
+  typedef struct packed {
+    logic                  valid;
+    logic                  marker;
+    logic                  bank;
+    logic [LIST_ROW_W-1:0] row;
+    logic [POS_W-1:0]      end_pos;
+  } list_read_t;
+
+  // Scoreboard update for one (rule, slot) pair, the packet marker, or the update then the marker
+  typedef struct packed {
+    logic               marker;
+    logic               valid;
+    logic               bank;
+    logic [LOCAL_W-1:0] local_rule;
+    logic [1:0]         slot;
+    logic [POS_W-1:0]   end_pos;
+  } entry_t;
+
+  // Completed rule, the packet marker, or the rule then the marker
+  typedef struct packed {
+    logic                  marker;
+    logic                  valid;
+    logic [RULE_ID_W-1:0]  rule;
+    logic [CLASS_ID_W-1:0] header_class;
+  } fire_t;
+
+endpackage

@@ -1,0 +1,111 @@
+// Verifier types
+
+package thr_verifier_pkg;
+
+  import thr_pkg::*;
+
+  // Chains and hashing
+  localparam int CHAIN_BUCKETS = 8;
+  localparam int STEP_W = $clog2(CHAIN_BUCKETS);
+  localparam int VERIFY_HASHES = 2;
+  localparam int GROUP_BYTES = 4;
+  localparam int HASH_GROUPS = 7;
+  localparam int WINDOW_MAX = 16;
+  localparam int SLOT_W = $clog2(BUCKET_ENTRIES);
+  localparam int BANKS = 2;
+
+  // Signature entry head
+  localparam int ID_FIELD_W = 12;
+  localparam int ENTRY_HEAD_W = 1 + STRING_LEN_W + ID_FIELD_W;
+  localparam int COMPARE_GROUPS = MAX_STRING / 8;
+
+  // Queues
+  localparam int QUEUE_DEPTH = 64;
+  localparam int ORDER_DEPTH = 32;
+  localparam int RESULT_DEPTH = 8;
+  localparam int RESULT_COUNT_W = $clog2(RESULT_DEPTH + 1);
+
+  // Per-class constants
+  function automatic int window_bytes(int bloom_class);
+    return 4 << bloom_class;
+  endfunction
+
+  function automatic int seed_base(int bloom_class);
+    return (bloom_class == 0) ? 0 : ((bloom_class == 1) ? 32 : 96);
+  endfunction
+
+  function automatic int group_base(int bloom_class);
+    return (bloom_class == 0) ? 0 : ((bloom_class == 1) ? 1 : 3);
+  endfunction
+
+  function automatic int kept_bytes(int bloom_class);
+    return (bloom_class == 0) ? 7 : ((bloom_class == 1) ? 15 : MAX_STRING);
+  endfunction
+
+  function automatic int entry_width(int bloom_class);
+    return ENTRY_HEAD_W + 8 * kept_bytes(bloom_class);
+  endfunction
+
+  // Seed rows of hashes 0 and 1 in both banks, cut to the bucket width
+  typedef logic [BANKS-1:0][VERIFY_HASHES-1:0][H3_ROWS_PER_HASH-1:0][BUCKET_W-1:0] seed_set_t;
+
+  // Head of a signature entry
+  typedef struct packed {
+    logic [ID_FIELD_W-1:0]   string_id;
+    logic [STRING_LEN_W-1:0] length;
+    logic                    valid;
+  } entry_head_t;
+
+  // Bucket link
+  typedef struct packed {
+    logic                valid;
+    logic [BUCKET_W-1:0] next;
+  } link_t;
+
+  // Candidate fields a lane uses
+  typedef struct packed {
+    logic                      bank;
+    logic [1:0]                bloom_class;
+    logic signed [START_W-1:0] start_pos;
+    logic [STRING_LEN_W-1:0]   valid_bytes;
+    logic [MAX_STRING*8-1:0]   bytes;
+  } lane_cand_t;
+
+  // Verifier table kinds
+  typedef enum logic [1:0] {
+    KIND_DISP = 2'd0,
+    KIND_SIG  = 2'd1,
+    KIND_LINK = 2'd2
+  } table_kind_e;
+
+  // Table command as the lanes see it
+  typedef struct packed {
+    logic                    write;
+    logic                    read;
+    table_kind_e             kind;
+    logic [1:0]              bloom_class;
+    logic                    bank;
+    logic [BUCKET_W-1:0]     bucket;
+    logic [SLOT_W-1:0]       slot;
+    entry_head_t             head;
+    logic [MAX_STRING*8-1:0] bytes;
+    link_t                   link;
+    logic [BUCKET_W-1:0]     disp;
+  } lane_table_t;
+
+  // Events of one bucket read
+  typedef struct packed {
+    logic                               last;
+    logic [BUCKET_ENTRIES-1:0]          valid;
+    string_event_t [BUCKET_ENTRIES-1:0] events;
+  } lane_result_t;
+
+  // Dispatched beat awaiting its results
+  typedef struct packed {
+    logic                 is_end;
+    logic                 bank;
+    logic [PKT_NUM_W-1:0] pkt_num;
+    logic [LANES-1:0]     lanes;
+  } order_t;
+
+endpackage
