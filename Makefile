@@ -26,7 +26,7 @@ SIM_FLAGS := --binary --timing --assert --x-assign unique --x-initial unique \
 # Unit, model and top-level test recipes
 include $(sort $(wildcard dv/*/Makefile.inc))
 
-TESTS := test-prim test-model test-tables test-tshark test-parser test-classifier test-matcher \
+TESTS := test-prim test-model test-tables test-tshark test-parser test-classifier test-flow test-matcher \
 	test-verifier test-correlator test-egress \
 	test-top
 

@@ -12,6 +12,12 @@ rtl/classifier/thr_classifier_addr.sv
 rtl/classifier/thr_classifier_range.sv
 rtl/classifier/thr_classifier_class.sv
 rtl/classifier/thr_classifier.sv
+rtl/flow/thr_flow_pkg.sv
+rtl/flow/thr_flow_hash.sv
+rtl/flow/thr_flow_lookup.sv
+rtl/flow/thr_flow_fill.sv
+rtl/flow/thr_flow_writeback.sv
+rtl/flow/thr_flow_resolve.sv
 rtl/flow/thr_flow.sv
 rtl/matcher/thr_matcher_pkg.sv
 rtl/matcher/thr_matcher_tail.sv

@@ -6,8 +6,9 @@ foreach top $tops {
   lappend top_args --top $top
 }
 
-# Read the build
-yosys read_slang -D SYNTHESIS -f $::env(THR_FILELIST) {*}$top_args
+# Read the build. The matcher unrolls nested loops over entries, offsets and bits,
+# past the default limit of the front end.
+yosys read_slang -D SYNTHESIS --unroll-limit 1000000 -f $::env(THR_FILELIST) {*}$top_args
 if {[llength $tops] == 1} {
   yosys hierarchy -check -top [lindex $tops 0]
 }

@@ -92,7 +92,7 @@ module thr_verifier
     command.slot = i_table_req.index[SLOT_W-1:0];
     command.head.valid = i_table_req.data[0];
     command.head.length = i_table_req.data[7:1];
-    command.head.string_id = i_table_req.data[27:16];
+    command.head.string_id = i_table_req.data[16+:ID_FIELD_W];
     command.bytes = i_table_req.data[32+:MAX_STRING*8];
     command.link.valid = i_table_req.data[31];
     command.link.next = i_table_req.data[BUCKET_W-1:0];

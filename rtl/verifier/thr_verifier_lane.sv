@@ -320,7 +320,7 @@ module thr_verifier_lane
         KIND_SIG: begin
           o_table_rdata[0]                = heads[table_slot_r].valid;
           o_table_rdata[7:1]              = heads[table_slot_r].length;
-          o_table_rdata[27:16]            = heads[table_slot_r].string_id;
+          o_table_rdata[16+:ID_FIELD_W]   = heads[table_slot_r].string_id;
           o_table_rdata[32+:MAX_STRING*8] = bytes[table_slot_r];
         end
         default:   o_table_rdata = '0;

@@ -15,7 +15,7 @@ package thr_verifier_pkg;
   localparam int BANKS = 2;
 
   // Signature entry head
-  localparam int ID_FIELD_W = 12;
+  localparam int ID_FIELD_W = STRING_ID_W;
   localparam int ENTRY_HEAD_W = 1 + STRING_LEN_W + ID_FIELD_W;
   localparam int COMPARE_GROUPS = MAX_STRING / 8;
 
