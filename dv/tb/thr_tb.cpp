@@ -146,6 +146,10 @@ void Bench::drop_traffic() {
   memory_.reset();
   model_->reset();
   model_->set_ctrl(false, false);
+
+  // Clear the context region, as software must after a reset before it sets FLOW_EN
+  memory_.clear_contexts();
+  model_->clear_contexts();
   last_activity_ = cycle_;
 }
 

@@ -105,6 +105,7 @@ class ContextMemory {
   void set_region(uint64_t base) { base_ = base; }
   Config& config() { return config_; }
   void reset();
+  void clear_contexts() { memory_.clear(); }
   void drive(Vthr_top& top, uint64_t cycle);
   void sample(Vthr_top& top, uint64_t cycle, std::vector<std::string>& errors);
   std::array<uint8_t, 128> context(uint64_t index) const;
