@@ -16,6 +16,12 @@ run_one() {
   mkdir -p "$dir"
   cp -r rtl "$dir/rtl"
   copy=$dir/$file
+
+  # Follow a line that edits above it have moved, when its text is unique in the file
+  if [ "$(sed -n "${line}p" "$file" | grep -cF -- "$old")" -eq 0 ] \
+      && [ "$(grep -cF -- "$old" "$file")" -eq 1 ]; then
+    line=$(grep -nF -- "$old" "$file" | cut -d: -f1)
+  fi
   if ! OLD=$old NEW=$new awk -v line="$line" '
       FNR == line {
         at = index($0, ENVIRON["OLD"])
