@@ -45,14 +45,20 @@ elab:
 	@mkdir -p $(BUILD)/elab
 	@for build in $(BUILDS); do \
 	  echo "elab: yosys $$build"; \
-	  log=$(BUILD)/elab/$$build.log; \
 	  THR_FILELIST=rtl/thr_$$build.f THR_TOPS="$(LINT_TOPS)" TMPDIR=/tmp \
-	    yosys -q -l $$log -c syn/elab.tcl > /dev/null || { echo "elab: yosys failed, see $$log"; exit 1; }; \
+	    yosys -q -l $(BUILD)/elab/$$build.log -c syn/elab.tcl > /dev/null 2>&1 & \
+	done; \
+	status=0; \
+	for build in $(BUILDS); do wait -n || status=1; done; \
+	for build in $(BUILDS); do \
+	  log=$(BUILD)/elab/$$build.log; \
 	  for section in 'Executing CHECK pass' 'Found and reported 0 problems' 'Printing statistics'; do \
-	    grep -q "$$section" $$log || { echo "elab: '$$section' missing in $$log"; exit 1; }; \
+	    grep -q "$$section" $$log || { echo "elab: '$$section' missing in $$log"; status=1; }; \
 	  done; \
-	  if grep -i 'latch inferred' $$log; then echo "elab: latch in $$build build"; exit 1; fi; \
-	done
+	  if grep -i 'latch inferred' $$log; then echo "elab: latch in $$build build"; status=1; fi; \
+	  grep -q '^End of script' $$log || { echo "elab: yosys did not finish, see $$log"; status=1; }; \
+	done; \
+	[ $$status -eq 0 ]
 	@echo "elab: done"
 
 test:

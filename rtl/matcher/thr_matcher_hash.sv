@@ -38,30 +38,34 @@ module thr_matcher_hash
   logic       [BLOOM_HASH_W-1:0] rdata_r;
 
   // Pick the seeds of the beat's bank
-  always_comb begin
-    for (int i = 0; i < SEEDS; i++) begin
-      seeds[i] = seeds_r[i_beat.meta.gen[0]][i];
-    end
+  for (genvar i = 0; i < SEEDS; i++) begin : g_seed
+    assign seeds[i] = seeds_r[i_beat.meta.gen[0]][i];
   end
 
-  // XOR the seed rows of each four-byte group
-  always_comb begin
-    for (int c = 0; c < BLOOM_CLASSES; c++) begin
-      for (int h = 0; h < BLOOM_HASHES; h++) begin
-        for (int o = 0; o < BEAT_BYTES; o++) begin
-          for (int g = 0; g < HASH_GROUPS; g++) begin
-            logic [BLOOM_HASH_W-1:0] sum;
-            sum = '0;
-            for (int j = g * GROUP_BYTES; j < (g + 1) * GROUP_BYTES; j++) begin
-              if (j < window_bytes(c)) begin
-                for (int b = 0; b < 8; b++) begin
-                  if (i_beat.span[8*(o+WINDOW_MAX-window_bytes(c)+j)+b]) begin
-                    sum ^= seeds[h*H3_ROWS_PER_HASH+seed_base(c)+8*j+b];
-                  end
-                end
-              end
+  // XOR the seed rows of each four-byte group. Each hash bit is the parity of the
+  // window bits ANDed with one column of seed bits, which keeps every group a
+  // balanced tree of 32 inputs.
+  for (genvar c = 0; c < BLOOM_CLASSES; c++) begin : g_class
+    for (genvar h = 0; h < BLOOM_HASHES; h++) begin : g_hash
+      for (genvar k = 0; k < BLOOM_HASH_W; k++) begin : g_bit
+        logic [8*window_bytes(c)-1:0] column;
+
+        for (genvar r = 0; r < 8 * window_bytes(c); r++) begin : g_row
+          assign column[r] = seeds[h*H3_ROWS_PER_HASH+seed_base(c)+r][k];
+        end
+
+        for (genvar o = 0; o < BEAT_BYTES; o++) begin : g_offset
+          localparam int WINDOW_LSB = 8 * (o + WINDOW_MAX - window_bytes(c));
+
+          for (genvar g = 0; g < HASH_GROUPS; g++) begin : g_group
+            localparam int GROUP_LSB = 8 * GROUP_BYTES * g;
+
+            if (GROUP_BYTES * g < window_bytes(c)) begin : g_used
+              assign partial[c][h][o][g][k] = ^(i_beat.span[WINDOW_LSB+GROUP_LSB+:8*GROUP_BYTES]
+                                                & column[GROUP_LSB+:8*GROUP_BYTES]);
+            end else begin : g_unused
+              assign partial[c][h][o][g][k] = 1'b0;
             end
-            partial[c][h][o][g] = sum;
           end
         end
       end
