@@ -24,55 +24,60 @@ First review
      - Missed or false alert
      - The matcher keeps its pending tail writes tagged by cache entry and forwards the
        youngest match at restore.
-     - Not landed. Planned: top-level F, G, F test with a straddling string and a
-       stale-tail variant, and the Murphi pipeline model (``make model``).
+     - Top-level ``rules_basic`` case ``flow_segments`` (F, G, F interleaving), the
+       matcher testbench (``make test-matcher``, tests ``tails`` and ``tails, many
+       entries``) and the Murphi pipeline model (``make model``).
    * - 2. Two segments of one flow two cycles apart, on a hit or behind one outstanding
        fill. Resolve classifies the second against the old next sequence number.
      - Missed alert, wrong flag
      - Resolve reads key, valid and next sequence number through a same-entry bypass
        from the packets ahead of it.
-     - Not landed. Planned: top-level back-to-back test with a hit and with the read
-       outstanding, and the Murphi pipeline model.
+     - Flow manager testbench (``make test-flow``, scenarios ``back to back on a hit``
+       and ``back to back behind a fill``), top-level ``rules_basic`` case
+       ``flow_segments``, and the Murphi pipeline model.
    * - 3. A 40-byte string whose prefix ends segment P1, an empty or 10-byte P2, and the
        end in P3. P2 rebuilt the tail hit vector from its own hits and lost the bit.
      - Missed alert
      - The new vector is the old one shifted by the payload length, ORed with the
        packet's own hits.
-     - Not landed. Planned: top-level P1, short P2, P3 and P1, pure ACK, P3 tests.
+     - Top-level ``rules_basic`` case ``flow_segments`` (a 64-byte string across four
+       short segments, pure ACKs between parts of a string).
    * - 4. Small build, a 64-byte string whose prefix window ends at the last byte of a
        beat. The builder waited two beats and carried only 48 bytes.
      - Missed alert
      - The candidate builder waits until byte start + 63 has arrived or the packet has
        ended, two beats in the large build and three in the small one.
-     - Not landed. Planned: small-build test of a 64-byte string at every alignment.
+     - Top-level ``rules_basic`` case ``flow_straddle`` (64-byte strings at 32
+       alignments in both builds).
    * - 5. Strings sharing a prefix and a payload of all 'A'. Every candidate walked a
        chain, 192 store reads per beat against four per cycle.
      - Throughput
      - Signature entries sit in buckets read in one access, and the budget counts store
        reads. The second review widened buckets to four entries.
-     - Not landed. Planned: every-offset-hits throughput test with unique prefixes and
-       with groups of two and four.
+     - Verifier testbench (``make test-verifier``): every offset hits with unique
+       prefixes and groups of two and four, 24.1 cycles per beat. Not yet measured at
+       the top level.
    * - 6. P1, P2, a retransmission of P1, then P4. The retransmission wrote its own tail,
        which P4 was forwarded. A MAC-error segment and its clean retransmission fail the
        same way.
      - Missed or false alert
      - One commit point per packet at its end record. Only a packet that advances its
        context writes or forwards its tail.
-     - Model side: ``test-model``. RTL not landed. Planned: top-level retransmission and
-       MAC-error sequences.
+     - Top-level ``rules_basic`` case ``flow_sequence``, flow manager testbench
+       scenario ``review 6 retransmission``, ``make test-model``.
    * - 7. A swap between P0 and P1 of one flow, a 5-byte P1 and a 64-byte string of the
        new generation from P0 to P2. P1 stamped an unchecked vector with the new
        generation.
      - Missed alert
      - A stale vector is rebuilt from the packet's own tables before use, then shifted.
-     - Not landed. Planned: top-level swap between segments with a short middle segment.
+     - Matcher testbench test ``swaps`` (stale and trusted vectors). The top-level
+       swap between segments is not written yet.
    * - 8. A pure ACK with seq equal to next matched both the in-order row and the
        retransmission row.
      - False flag, missed alert
      - The first matching row decides, a retransmission needs a length above 0, and an
        in-order empty segment changes nothing.
-     - Model side: ``test-model``. RTL not landed. Planned: data, pure ACKs, data with a
-       straddling string, flags checked on every packet.
+     - Top-level ``rules_basic`` case ``flow_segments``, flags checked on every packet.
    * - 9. A 16-bit generation number in an idle context comes round after 65,536 swaps.
      - Missed alert, rare
      - The generation number is 32 bits.
@@ -83,23 +88,23 @@ First review
      - Throughput, transient
      - On a generation mismatch the matcher looks up the tail windows in the new tables
        in extra cycles.
-     - Not landed. Planned: swap under 512-flow traffic with held ingress cycles measured.
+     - Not covered yet. The top-level swap under 512-flow traffic is not written.
    * - 11. 64 one-byte short strings and random 1,514-byte frames. Each string was
        walked at every hit.
      - Throughput
      - Every string has one lower bound, and only its first occurrence at or after it is
        walked.
-     - Not landed. Planned: full-table random throughput test and the all-one-byte
-       figure.
+     - Correlator testbench (``make test-correlator``): full tables at 7.32 cycles per
+       8-beat frame, and the all-one-byte table at 16.2, listed as a known issue.
    * - 12. 4,096 rules of four strings need more rule-list words than the plan had.
      - Capacity
      - The rule list has 8,192 words (2,048 in the small build).
-     - Builder side: ``test-tables`` reports the word count of the worst spread. RTL not
-       landed.
+     - ``make test-tables`` (word count of the worst spread) and the correlator
+       testbench's full-table load at the worst spread that fits.
    * - 13. Small-build Bloom tables are under the macro threshold and would become flops.
      - Area
      - Bloom tables map to macros in both builds.
-     - Not landed. Planned: ``make synth`` macro count.
+     - Not met yet. The small build maps Bloom tables to flops, see the known issues.
 
 Second review
 -------------
@@ -124,35 +129,41 @@ Second review
      - Throughput
      - The walker must cover the shortest packets, so it takes several short-string
        rule-list words per cycle with banking to match.
-     - Not landed. Planned: full-table random throughput at 256 bytes.
+     - Correlator testbench: full tables on 256-byte frames at 7.32 cycles per 8 beats.
+       The top-level figure is not measured yet.
    * - C. Payload of all 'A' with nested strings of 4, 5, 8, 9, 16 and 17 bytes. Each
        candidate confirms two strings, and the event filter took only four a cycle.
      - Throughput
      - Buckets hold four entries, and the filter takes every confirmed event of every
        lane each cycle (16 large, 8 small).
-     - Not landed. Planned: every-offset-hits test with nested strings.
+     - Verifier testbench: nested groups of 4, 5, 8, 9, 16 and 17 'A's at 24.1 cycles
+       per beat, and the correlator testbench with every offset hitting.
    * - D. A keep-alive (length 0, seq one before next) or a repeated FIN matched no row
        of the sequence table, and a default row could clear a tail a string depended on.
      - Missed alert
      - Row 6 of the sequence table: length 0 before next carries nothing, changes
        nothing and sets no flag.
-     - Model side: ``test-model``. RTL not landed. Planned: keep-alive and repeated FIN
-       between two halves of a string.
+     - Top-level ``rules_basic`` case ``flow_segments``, flow manager scenario
+       ``keep-alive``, ``make test-model``.
    * - E. Five strings with the prefix "/cgi-bin" in the 8-byte class, or one content at
        five offsets. Two buckets could hold only four.
      - Missed alert
      - Four-entry buckets in chains of up to eight buckets, so a prefix group holds up to
        32 strings. A longer chain sets ``ERR_STATUS.TABLE_CHAIN``.
-     - Builder side: ``test-tables``. RTL not landed.
+     - ``make test-tables``, the verifier testbench (groups of one to five and longer)
+       and top-level ``rules_basic`` case ``flow_nested``.
    * - F. Small build, a swap, and a 64-byte string that starts 60 bytes before the next
        segment. Two lookup cycles of 16 offsets missed the oldest tail windows.
      - Missed alert
      - The rebuild takes ceil(48 / beat bytes) cycles, two large and three small.
-     - Not landed. Planned: swap at every tail start position in both builds.
+     - Matcher testbench test ``swaps``. A swap at every tail start position is not
+       written yet.
    * - G. Found by the pipeline Murphi model. A hits and pins entry 0, a short packet B
        on index 2 misses and evicts entry 1, and in the same cycle C on index 1, one
        cycle behind B, compares and hits entry 1, which now belongs to index 2.
      - Wrong context
      - The second lookup cycle forwards its allocation to the first, so C becomes a
        miss (Flow context protocol, sections Cache entries and Counterexamples).
-     - ``make model`` (the planted fault without the bypass is caught). RTL not landed.
+     - ``make model`` (the planted fault without the bypass is caught) and the flow
+       manager scenario ``full cache, a miss evicting the entry that the packet right
+       behind it hit``.
