@@ -24,7 +24,7 @@ SIM_FLAGS := --binary --timing --assert --x-assign unique --x-initial unique \
 .PHONY: lint elab test test-prim test-prim-build format mutants model clean
 
 # Unit, model and top-level test recipes
-include $(sort $(wildcard dv/*/Makefile.inc))
+include $(sort $(wildcard dv/*/Makefile.inc)) syn/Makefile.inc
 
 TESTS := test-prim test-model test-tables test-tshark test-parser test-classifier test-flow test-matcher \
 	test-verifier test-correlator test-egress \

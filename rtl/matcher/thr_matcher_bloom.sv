@@ -70,7 +70,8 @@ module thr_matcher_bloom
 
           thr_ram_1p #(
               .DEPTH(BLOOM_WORDS),
-              .WIDTH(BLOOM_WORD_BITS)
+              .WIDTH(BLOOM_WORD_BITS),
+              .MACRO(1'b1)
           ) u_table (
               .i_clk  (i_clk),
               .i_en   (lookup_en || table_en),

@@ -3,6 +3,7 @@
 module thr_ram_1p #(
     parameter  int DEPTH  = 256,
     parameter  int WIDTH  = 32,
+    parameter  bit MACRO  = DEPTH * WIDTH > 4096,
     localparam int ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              i_clk,
@@ -13,21 +14,23 @@ module thr_ram_1p #(
     output logic [ WIDTH-1:0] o_rdata
 );
 
-  localparam int ARRAY_MAX_BITS = 4096;
-
 `ifdef THR_ASAP7
   localparam bit TARGET_ASAP7 = 1'b1;
 `else
   localparam bit TARGET_ASAP7 = 1'b0;
 `endif
 
-  // Map arrays the flow refuses onto platform macros
-  localparam bit USE_MACRO = TARGET_ASAP7 && DEPTH * WIDTH > ARRAY_MAX_BITS;
+  // Map arrays the flow refuses onto platform macros. MACRO defaults to the
+  // flow's 4,096-bit limit and is set by callers with many small copies.
+  localparam bit USE_MACRO = TARGET_ASAP7 && MACRO;
 
-  // Tile shapes of the platform's fakeram7 macros
-  localparam int KINDS = 5;
-  localparam int KIND_DEPTH[KINDS] = '{256, 256, 64, 128, 2048};
-  localparam int KIND_WIDTH[KINDS] = '{32, 256, 256, 64, 39};
+  // Tile shapes of the platform's fakeram7 macros. The narrow shape is kept to
+  // arrays of at most 64 words, because it would cut a deep array into
+  // hundreds of macros.
+  localparam int KINDS = 6;
+  localparam int KIND_DEPTH[KINDS] = '{256, 256, 64, 128, 2048, 64};
+  localparam int KIND_WIDTH[KINDS] = '{32, 256, 256, 64, 39, 21};
+  localparam int NARROW_KIND = 5;
 
   // Pick the shape with the fewest unused bits, then the fewest tiles
   function automatic int pick_kind();
@@ -41,6 +44,9 @@ module thr_ram_1p #(
       int rows;
       int columns;
       longint bits;
+      if (kind == NARROW_KIND && DEPTH > KIND_DEPTH[kind]) begin
+        continue;
+      end
       rows = (DEPTH + KIND_DEPTH[kind] - 1) / KIND_DEPTH[kind];
       columns = (WIDTH + KIND_WIDTH[kind] - 1) / KIND_WIDTH[kind];
       bits = longint'(rows * columns) * KIND_DEPTH[kind] * KIND_WIDTH[kind];
@@ -145,8 +151,17 @@ module thr_ram_1p #(
               .wd_in  (wdata[c*TILE_WIDTH+:TILE_WIDTH]),
               .rd_out (tile_rdata)
           );
-        end else begin : g_2048x39
+        end else if (KIND == 4) begin : g_2048x39
           fakeram7_2048x39 u_ram (
+              .clk    (i_clk),
+              .ce_in  (select),
+              .we_in  (i_write),
+              .addr_in(addr[TILE_ADDR_W-1:0]),
+              .wd_in  (wdata[c*TILE_WIDTH+:TILE_WIDTH]),
+              .rd_out (tile_rdata)
+          );
+        end else begin : g_64x21
+          fakeram7_64x21 u_ram (
               .clk    (i_clk),
               .ce_in  (select),
               .we_in  (i_write),
