@@ -104,7 +104,9 @@ First review
    * - 13. Small-build Bloom tables are under the macro threshold and would become flops.
      - Area
      - Bloom tables map to macros in both builds.
-     - Not met yet. The small build maps Bloom tables to flops, see the known issues.
+     - The Bloom RAM instances force macro mapping (two fakeram7_64x21 per table in
+       the small build). ``make synth`` of the small matcher has not finished, so the
+       macro count is not confirmed.
 
 Second review
 -------------

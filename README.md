@@ -92,8 +92,33 @@ their reasons. A listed test that passes fails the run.
 | Correlator cycles per packet, 64 one-byte short strings, 256-byte frames | 16.2 | 7.79 | 8 (16) | `make test-correlator` |
 | Classifier, header records per cycle | 1 | 1 | 1 | `make test-classifier` |
 
-The unit figures come from each unit's own testbench. No synthesis or timing run has
-been made yet.
+The unit figures come from each unit's own testbench.
+
+## Synthesis
+
+`make synth` runs Yosys with the ASAP7 cells and RAM macros and OpenSTA at 425 MHz at
+the slow corner, unit by unit and for the whole small build, with the constraints in
+`syn/thr_top.sdc`. It runs outside CI. Its first run finished only the units below.
+The matchers of both builds, the large correlator and the whole small build did not
+finish in the time given to the run, and the whole large build was not tried.
+
+| Build | Unit | Cells | Flops | Macros | Worst setup slack |
+| --- | --- | ---: | ---: | --- | ---: |
+| large | parser | 41,226 | 8,491 | 7 fakeregfile_32x46 | +528 ps |
+| large | classifier | 474,792 | 54,166 | 4 fakeregfile_64x64 | +1,097 ps |
+| large | verifier | 259,413 | 31,045 | 1,696 fakeram7_256x32, 37 fakeregfile_64x64 | -10,877 ps |
+| large | egress | 9,712 | 1,175 | 44 fakeregfile_128x64 | +842 ps |
+| large | control | 6,001 | 1,298 | none | +1,199 ps |
+| small | parser | 34,603 | 7,287 | 4 fakeregfile_32x46 | +615 ps |
+| small | classifier | 111,722 | 17,172 | none | +1,148 ps |
+| small | verifier | 203,239 | 41,470 | 200 fakeram7_256x32, 52 fakeregfile_32x46 | -1,330 ps |
+| small | correlator | 275,957 | 41,902 | 32 fakeregfile_128x64, 753 fakeregfile_32x46 | -12,427 ps |
+| small | egress | 11,949 | 745 | 4 fakeregfile_128x64, 128 fakeregfile_32x46 | +396 ps |
+| small | control | 6,013 | 1,297 | none | +1,188 ps |
+
+The flow manager of that run was the earlier pass-through, so it is left out of the
+table. The two failing units fail on one register driving the address pins of hundreds
+of macros, not on deep logic.
 
 ## Known issues
 
@@ -110,16 +135,28 @@ been made yet.
   case are measured only in the unit testbenches, not yet at the top level.
 - The signature store keeps 512 four-entry buckets per class in every lane, about
   3 Mbit per lane over both banks in the large build, well above the plan's budget.
-- The small build's Bloom tables (2,048 bits each) map to flops, not macros, so
-  design-review finding 13 is not met yet.
+- The small build's Bloom tables (2,048 bits each) are forced onto macros, two
+  fakeram7_64x21 each, but no finished synthesis run of the small matcher confirms the
+  macro count (design-review finding 13).
 - The top-level harness can inject context read errors, but no top-level test uses it,
   and context memory is not compared with the model's image. Read and write errors
   are covered in the flow manager's own testbench.
-- Swaps under traffic, a swap between two segments of one flow, and reset with
-  candidates queued are not yet covered at the top level.
+- Swaps under traffic, a swap between two segments of one flow (design-review finding
+  7), a swap under 512-flow traffic (finding 10), a swap at every tail start position
+  (second-review case F) and reset with candidates queued are not yet covered at the
+  top level.
 - The pipeline Murphi model runs at a reduced size. `doc/flow_protocol.rst` lists what
   it leaves out.
-- No synthesis or timing run has been made (`make synth`, `make pnr`), so the 425 MHz
-  target is not shown. Line and branch coverage is not measured.
-- Elaboration of the large build takes several minutes in Yosys, most of it reading
-  the matcher.
+- 425 MHz is not met. The verifier's signature-store address fans out from one
+  register to every store macro of a lane (-10.9 ns in the large build) and the
+  correlator's bounds-copy address does the same (-12.4 ns in the small build). Both
+  need registered copies of the address. The matcher, the large correlator, the flow
+  manager and the whole builds have no timing figure yet, and `make pnr` is not built.
+- The large classifier is 474,792 cells, because every class entry and its address and
+  range selections are held in flops. It needs an architecture review.
+- The RAM wrappers pick the macro shape with the fewest unused bits, which gives 753
+  fakeregfile_32x46 tiles in the small correlator, where fewer larger tiles would take
+  less area.
+- Line and branch coverage is not measured.
+- Elaboration of the large build takes about 20 minutes and 10 GB in Yosys, because
+  the front end flattens the design, including the 768 Bloom table copies.
