@@ -925,8 +925,10 @@ Counters
 
 Counters are 64 bits wide at 0x100 + 8i (low word) and 0x104 + 8i (high word). Reading
 the low word copies the high word into a holding register, which a read of the high
-word returns, so a low read followed by a high read gives one consistent value. An event
-in the cycle of the low read may or may not be counted. Counters clear only at reset.
+word returns, so a low read followed by a high read gives one consistent value. There is
+one holding register for all counters, so a high read returns the counter whose low word
+was read last. An event in the cycle of the low read or in the three cycles before it
+may or may not be counted. Counters clear only at reset.
 
 .. list-table::
    :header-rows: 1
@@ -977,8 +979,20 @@ in the cycle of the low read may or may not be counted. Counters clear only at r
      - AXI write errors, not-inspected flags
 
 Counters 0 to 3 and 11 to 22 count packets as they leave egress, so they follow from
-the verdicts. Counters 4 to 10 count internal events and are checked only for
-consistency.
+the verdicts. Counter 1 adds the bytes of every egress beat, which sum to the frame
+lengths. Counters 20 and 21 count read bursts answered with an error and write responses
+with an error. Counters 4 to 10 count internal events and are checked only for
+consistency:
+
+- Counters 4 to 6 count the candidates of each class that the matcher passes to the
+  candidate queue.
+- Counter 7 counts strings confirmed by the verifier lanes. A string confirmed from
+  several candidates of one packet counts each time, so the counter can exceed the
+  number of Bloom-class events.
+- Counter 8 counts short-string events as defined under Search.
+- Counters 9 and 10 count cache lookups. Every packet that uses a flow context counts
+  once, as a miss when its context must be read or wait for a write-back of its index
+  and as a hit otherwise.
 
 Errors
 ------
@@ -1030,7 +1044,7 @@ Where requests meet
      - It waits until the command's write response has been issued
    * - A table command or a swap while ``PENDING`` is set
      - Refused as described under Generations
-   * - A counter read in a cycle in which the counter counts
+   * - A counter read within three cycles of an event it counts
      - The event may or may not be in the value read
    * - Back-to-back segments of one flow, including while its context read is
        outstanding

@@ -114,6 +114,17 @@ package thr_pkg;
   localparam int SHORT_EVENTS_PER_BEAT = 4;
   localparam int VERIFIED_EVENTS_PER_BEAT = BUCKET_ENTRIES * LANES;
 
+  // Counters
+  localparam int COUNTERS = 23;
+  localparam int COUNTER_W = 64;
+  localparam int COUNTER_INDEX_W = $clog2(COUNTERS);
+
+  // Event counts of one cycle, for the counters
+  localparam int CAND_COUNT_W = $clog2(LANES + 1);
+  localparam int SHORT_EVENT_COUNT_W = $clog2(SHORT_EVENTS_PER_BEAT + 1);
+  localparam int CONFIRM_COUNT_W = $clog2(VERIFIED_EVENTS_PER_BEAT + 1);
+  typedef logic [BLOOM_CLASSES-1:0][CAND_COUNT_W-1:0] cand_count_t;
+
   // Table identifiers
   typedef enum logic [TABLE_ID_W-1:0] {
     TABLE_ADDRESS    = 8'h01,
@@ -274,37 +285,37 @@ package thr_pkg;
 
   // Short-string events of one beat, or an end marker
   typedef struct packed {
-    logic                                  is_end;
-    logic                                  bank;
-    pkt_end_t                              pkt_end;
-    logic [SHORT_EVENTS_PER_BEAT-1:0]      valid;
+    logic                                      is_end;
+    logic                                      bank;
+    pkt_end_t                                  pkt_end;
+    logic [SHORT_EVENTS_PER_BEAT-1:0]          valid;
     string_event_t [SHORT_EVENTS_PER_BEAT-1:0] events;
   } short_beat_t;
 
   // Bloom candidate
   typedef struct packed {
-    logic [PKT_NUM_W-1:0]    pkt_num;
-    logic [GEN_W-1:0]        gen;
-    logic [1:0]              bloom_class;
+    logic [PKT_NUM_W-1:0]      pkt_num;
+    logic [GEN_W-1:0]          gen;
+    logic [1:0]                bloom_class;
     logic signed [START_W-1:0] start_pos;
-    logic [STRING_LEN_W-1:0] valid_bytes;
-    logic [MAX_STRING*8-1:0] bytes;
+    logic [STRING_LEN_W-1:0]   valid_bytes;
+    logic [MAX_STRING*8-1:0]   bytes;
   } candidate_t;
 
   // Candidates of one cycle, or an end marker
   typedef struct packed {
-    logic                  is_end;
-    logic [PKT_NUM_W-1:0]  pkt_num;
-    logic [LANES-1:0]      valid;
+    logic                   is_end;
+    logic [PKT_NUM_W-1:0]   pkt_num;
+    logic [LANES-1:0]       valid;
     candidate_t [LANES-1:0] candidates;
   } candidate_beat_t;
 
   // Confirmed events of one cycle, or an end marker
   typedef struct packed {
-    logic                                     is_end;
-    logic                                     bank;
-    logic [PKT_NUM_W-1:0]                     pkt_num;
-    logic [VERIFIED_EVENTS_PER_BEAT-1:0]      valid;
+    logic                                         is_end;
+    logic                                         bank;
+    logic [PKT_NUM_W-1:0]                         pkt_num;
+    logic [VERIFIED_EVENTS_PER_BEAT-1:0]          valid;
     string_event_t [VERIFIED_EVENTS_PER_BEAT-1:0] events;
   } verified_beat_t;
 

@@ -45,5 +45,6 @@ rtl/correlator/thr_correlator_rules.sv
 rtl/correlator/thr_correlator_verdict.sv
 rtl/correlator/thr_correlator.sv
 rtl/egress/thr_egress.sv
+rtl/control/thr_control_counters.sv
 rtl/control/thr_control.sv
 rtl/thr_top.sv

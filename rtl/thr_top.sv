@@ -109,6 +109,15 @@ module thr_top
   logic                                            pkt_start_bank;
   logic                                            pkt_leave_valid;
   logic                                            pkt_leave_bank;
+  verdict_t                                        leave_verdict;
+  logic            [                  COUNT_W-1:0] leave_bytes;
+
+  // Event counts
+  cand_count_t                                     cand_count;
+  logic            [      SHORT_EVENT_COUNT_W-1:0] short_count;
+  logic            [          CONFIRM_COUNT_W-1:0] confirmed_count;
+  logic                                            cache_hit;
+  logic                                            cache_miss;
 
   // Parser outputs
   logic                                            frame_valid;
@@ -204,6 +213,13 @@ module thr_top
       .i_pkt_start_bank   (pkt_start_bank),
       .i_pkt_leave_valid  (pkt_leave_valid),
       .i_pkt_leave_bank   (pkt_leave_bank),
+      .i_leave_verdict    (leave_verdict),
+      .i_leave_bytes      (leave_bytes),
+      .i_cand_count       (cand_count),
+      .i_short_count      (short_count),
+      .i_confirmed_count  (confirmed_count),
+      .i_cache_hit        (cache_hit),
+      .i_cache_miss       (cache_miss),
       .i_axi_read_error   (axi_read_error),
       .i_axi_write_error  (axi_write_error),
       .i_table_chain_error(table_chain_error)
@@ -303,6 +319,8 @@ module thr_top
       .i_tail_write      (tail_write),
       .o_axi_read_error  (axi_read_error),
       .o_axi_write_error (axi_write_error),
+      .o_cache_hit       (cache_hit),
+      .o_cache_miss      (cache_miss),
       .o_m_axi_awvalid   (o_m_axi_awvalid),
       .i_m_axi_awready   (i_m_axi_awready),
       .o_m_axi_awid      (o_m_axi_awid),
@@ -358,6 +376,8 @@ module thr_top
       .o_cand_valid      (cand_valid),
       .i_cand_ready      (cand_ready),
       .o_cand            (cand_beat),
+      .o_cand_count      (cand_count),
+      .o_short_count     (short_count),
       .i_table_req_valid (table_req_valid),
       .i_table_req       (table_req),
       .o_table_ack       (matcher_table_ack),
@@ -374,6 +394,7 @@ module thr_top
       .o_verified_valid   (verified_valid),
       .i_verified_ready   (verified_ready),
       .o_verified         (verified_beat),
+      .o_confirmed_count  (confirmed_count),
       .i_table_req_valid  (table_req_valid),
       .i_table_req        (table_req),
       .o_table_ack        (verifier_table_ack),
@@ -420,6 +441,8 @@ module thr_top
       .o_credit_return  (credit_return),
       .o_pkt_leave_valid(pkt_leave_valid),
       .o_pkt_leave_bank (pkt_leave_bank),
+      .o_leave_verdict  (leave_verdict),
+      .o_leave_bytes    (leave_bytes),
       .o_m_axis_tvalid  (o_m_axis_tvalid),
       .i_m_axis_tready  (i_m_axis_tready),
       .o_m_axis_tdata   (o_m_axis_tdata),

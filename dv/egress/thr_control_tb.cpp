@@ -115,6 +115,13 @@ class Bench {
   explicit Bench(uint32_t seed) : rng_(seed) {
     context_ = std::make_unique<VerilatedContext>();
     top_ = std::make_unique<Vthr_control>(context_.get());
+    top_->i_leave_verdict = 0;
+    top_->i_leave_bytes = 0;
+    top_->i_cand_count = 0;
+    top_->i_short_count = 0;
+    top_->i_confirmed_count = 0;
+    top_->i_cache_hit = 0;
+    top_->i_cache_miss = 0;
   }
 
   void check(bool ok, const std::string& what) {
@@ -531,10 +538,10 @@ void test_access_types(Bench& bench, Image& image) {
                 "write to unmapped 0x" + std::to_string(addr));
     bench.check(bench.read(addr).resp == kSlverr, "read of unmapped 0x" + std::to_string(addr));
   }
-  // Counter reads answer SLVERR until the counter block is added
+  // Counters are read-only
   for (uint16_t addr = kCounterFirst; addr <= kCounterLast; addr += 4) {
     bench.check(bench.write(addr, bench.random_word()).resp == kSlverr, "write to counter");
-    bench.check(bench.read(addr).resp == kSlverr, "read of counter");
+    bench.check(bench.read(addr).resp == kOkay, "read of counter");
   }
   compare_image(bench, image, "after refused accesses");
   bench.expect(bench.read(kErrStatus).data, 0, "ERR_STATUS after register errors");
@@ -776,6 +783,149 @@ void test_errors(Bench& bench) {
   bench.expect(bench.read(kErrStatus).data, 0, "ERR_STATUS after clearing all");
 }
 
+// Counter inputs of one cycle, and the counts the specification gives them
+struct CounterEvents {
+  bool leave = false;
+  uint64_t verdict = 0;
+  uint32_t bytes = 0;
+  uint32_t candidates[3] = {};
+  uint32_t short_events = 0;
+  uint32_t confirmed = 0;
+  bool hit = false;
+  bool miss = false;
+  bool read_error = false;
+  bool write_error = false;
+};
+
+const int kCounterCount = 23;
+const int kCandidateBits = kBuild.lanes == 4 ? 3 : 2;
+
+void drive_counters(Bench& bench, const CounterEvents& events) {
+  Vthr_control* top = bench.top();
+  top->i_leave_verdict = events.verdict;
+  top->i_leave_bytes = events.bytes;
+  top->i_cand_count = events.candidates[0] | events.candidates[1] << kCandidateBits |
+                      events.candidates[2] << (2 * kCandidateBits);
+  top->i_short_count = events.short_events;
+  top->i_confirmed_count = events.confirmed;
+  top->i_cache_hit = events.hit;
+  top->i_cache_miss = events.miss;
+  bench.axi_errors(events.read_error, events.write_error);
+  if (events.leave) bench.leave_packet(0);
+}
+
+void count_events(const CounterEvents& events, uint64_t* want) {
+  const uint64_t rules = events.verdict & 0x1FFF;
+  want[1] += events.bytes;
+  if (events.leave) {
+    want[0] += 1;
+    want[2] += rules != 0;
+    want[3] += rules;
+    const int flag_counters[][2] = {{11, 56}, {12, 57}, {13, 58}, {14, 59}, {15, 51},
+                                    {16, 52}, {17, 53}, {18, 54}, {19, 55}, {22, 50}};
+    for (const auto& pair : flag_counters) want[pair[0]] += (events.verdict >> pair[1]) & 1;
+  }
+  for (int cls = 0; cls < 3; ++cls) want[4 + cls] += events.candidates[cls];
+  want[7] += events.confirmed;
+  want[8] += events.short_events;
+  want[9] += events.hit;
+  want[10] += events.miss;
+  want[20] += events.read_error;
+  want[21] += events.write_error;
+}
+
+uint64_t read_counter(Bench& bench, int index) {
+  const uint32_t low = bench.read(uint16_t(kCounterFirst + 8 * index)).data;
+  const uint32_t high = bench.read(uint16_t(kCounterFirst + 8 * index + 4)).data;
+  return uint64_t(high) << 32 | low;
+}
+
+void test_counters(Bench& bench) {
+  bench.reset(5);
+  for (int index = 0; index < kCounterCount; ++index) {
+    bench.check(read_counter(bench, index) == 0, "counter " + std::to_string(index) + " not zero after reset");
+  }
+
+  // Random events of every kind
+  uint64_t want[kCounterCount] = {};
+  bench.start_packet();
+  bench.step();
+  for (int cycle = 0; cycle < 5000; ++cycle) {
+    CounterEvents events;
+    events.leave = bench.in_flight(0) > 0 && bench.random(0, 1) == 0;
+    events.verdict = uint64_t(bench.random_word()) << 32 | bench.random_word();
+    events.bytes = events.leave || bench.random(0, 1) ? uint32_t(bench.random(1, kBuild.beat_bytes)) : 0;
+    for (auto& count : events.candidates) count = uint32_t(bench.random(0, kBuild.lanes));
+    events.short_events = uint32_t(bench.random(0, 4));
+    events.confirmed = uint32_t(bench.random(0, 4 * kBuild.lanes));
+    events.hit = bench.random(0, 1);
+    events.miss = !events.hit && bench.random(0, 1);
+    events.read_error = bench.random(0, 9) == 0;
+    events.write_error = bench.random(0, 9) == 0;
+    if (bench.in_flight(0) < 100 && bench.random(0, 1)) bench.start_packet();
+    drive_counters(bench, events);
+    count_events(events, want);
+    bench.step();
+  }
+  drive_counters(bench, CounterEvents{});
+  bench.idle(5);
+  for (int index = 0; index < kCounterCount; ++index) {
+    const uint64_t value = read_counter(bench, index);
+    char text[120];
+    std::snprintf(text, sizeof text, "counter %d reads %llu, expected %llu", index, (unsigned long long)value,
+                  (unsigned long long)want[index]);
+    bench.check(value == want[index], text);
+  }
+
+  // Carry into the high word, read while the counter moves. Every increment
+  // is 8,191 rules, so a read that tore across the carry is not a multiple.
+  bench.reset(5);
+  const uint64_t step = 8191;
+  uint64_t counted = 0;
+  int low_id = -1;
+  int high_id = -1;
+  uint64_t issued_at = 0;
+  int snapshots = 0;
+  CounterEvents events;
+  events.leave = true;
+  events.verdict = step;
+  events.bytes = 1;
+  bench.start_packet();
+  bench.step();
+  for (int cycle = 0; counted < (uint64_t(1) << 32) + 40 * step; ++cycle) {
+    bench.start_packet();
+    drive_counters(bench, events);
+    bench.step();
+    counted += step;
+    if (high_id < 0 && cycle % 20000 == 7) {
+      issued_at = counted;
+      low_id = bench.issue_read(uint16_t(kCounterFirst + 8 * 3));
+      high_id = bench.issue_read(uint16_t(kCounterFirst + 8 * 3 + 4));
+    }
+    if (high_id >= 0 && bench.read_response(high_id).resp >= 0) {
+      const uint64_t value = uint64_t(bench.read_response(high_id).data) << 32 | bench.read_response(low_id).data;
+      char text[160];
+      std::snprintf(text, sizeof text, "counter 3 snapshot %llu between %llu and %llu and a multiple of %llu",
+                    (unsigned long long)value, (unsigned long long)(issued_at - 4 * step),
+                    (unsigned long long)counted, (unsigned long long)step);
+      bench.check(value % step == 0 && value + 4 * step >= issued_at && value <= counted, text);
+      high_id = -1;
+      ++snapshots;
+    }
+  }
+  drive_counters(bench, CounterEvents{});
+  bench.leave_packet(0);
+  bench.step();
+  bench.idle(5);
+  const uint64_t value = read_counter(bench, 3);
+  char text[120];
+  std::snprintf(text, sizeof text, "counter 3 reads %llu after the carry, expected %llu", (unsigned long long)value,
+                (unsigned long long)counted);
+  bench.check(value == counted, text);
+  bench.check(snapshots > 20, "too few snapshots taken while counting");
+  std::printf("  %d snapshots of counter 3 across the carry into the high word\n", snapshots);
+}
+
 void test_reset_in_access(Bench& bench, Image& image) {
   bench.write(kCtrl, 3);
   bench.write(kCtxBaseHi, 0x1234);
@@ -836,6 +986,7 @@ int main(int argc, char** argv) {
       {"generations", [&] { test_generations(bench, image); }},
       {"error_status", [&] { test_errors(bench); }},
       {"reset_in_access", [&] { test_reset_in_access(bench, image); }},
+      {"counters", [&] { test_counters(bench); }},
   };
 
   int passed = 0;

@@ -326,6 +326,7 @@ int Bench::run(const Phase& phase) {
     const bool out_take = out_valid && ready;
     const bool leave_expected = out_take && top_->o_m_axis_tlast;
     check(bool(top_->o_pkt_leave_valid) == leave_expected, "o_pkt_leave_valid mismatch");
+    if (!out_take) check(top_->o_leave_bytes == 0, "o_leave_bytes set with no egress beat");
     if (out_take) {
       if (sink_frame >= src_frame + (src_beat > 0 ? 1 : 0)) {
         check(false, "egress beat that was never sent");
@@ -351,9 +352,12 @@ int Bench::run(const Phase& phase) {
         const uint64_t want_verdict = last ? frame.verdict : 0;
         check(get_bits(top_->o_m_axis_tuser, 1, 64) == want_verdict,
               "tuser verdict of frame " + std::to_string(sink_frame));
+        check(int(top_->o_leave_bytes) == count, "o_leave_bytes of frame " + std::to_string(sink_frame));
         if (last) {
           check(bool(top_->o_pkt_leave_bank) == bool((frame.verdict >> kGenBit) & 1),
                 "o_pkt_leave_bank");
+          check(uint64_t(top_->o_leave_verdict) == frame.verdict,
+                "o_leave_verdict of frame " + std::to_string(sink_frame));
         }
       }
     }

@@ -17,10 +17,12 @@ run_one() {
   cp -r rtl "$dir/rtl"
   copy=$dir/$file
 
-  # Follow a line that edits above it have moved, when its text is unique in the file
-  if [ "$(sed -n "${line}p" "$file" | grep -cF -- "$old")" -eq 0 ] \
-      && [ "$(grep -cF -- "$old" "$file")" -eq 1 ]; then
-    line=$(grep -nF -- "$old" "$file" | cut -d: -f1)
+  # Follow a line that edits above it have moved, to the nearest line with its text
+  if [ "$(sed -n "${line}p" "$file" | grep -cF -- "$old")" -eq 0 ]; then
+    moved=$(grep -nF -- "$old" "$file" | cut -d: -f1 \
+      | awk -v line="$line" '{ d = $1 - line; if (d < 0) d = -d; print d, $1 }' \
+      | sort -n | head -1 | cut -d' ' -f2)
+    [ -n "$moved" ] && line=$moved
   fi
   if ! OLD=$old NEW=$new awk -v line="$line" '
       FNR == line {

@@ -405,15 +405,28 @@ void Bench::egress_frame_done() {
     error(text.str());
   }
 
-  // Totals from the expected verdicts, for the counters
-  const thr::Verdict& verdict = expected.result.verdict;
+  // Totals from the expected results, for the counters
+  const thr::PacketResult& result = expected.result;
+  const thr::Verdict& verdict = result.verdict;
   ++totals_.packets;
   totals_.bytes += frame.bytes.size();
   totals_.rules += verdict.rule_count;
   if (verdict.rule_count > 0) ++totals_.with_rules;
-  for (int bit = 49; bit < 64; ++bit) {
-    if ((want_verdict >> bit) & 1) ++totals_.flags[bit - 49];
+  for (int bit = 0; bit < 64; ++bit) {
+    if ((want_verdict >> bit) & 1) ++totals_.flags[bit];
   }
+  if (result.uses_context) ++totals_.context_packets;
+  std::set<uint32_t> classes;
+  for (const auto& event : result.events) {
+    uint32_t string_id = event.first;
+    if (string_id >= THR_STRING_ID_SHORT) {
+      ++totals_.short_events;
+    } else {
+      ++totals_.bloom_events;
+      classes.insert(string_id / THR_CLASS_STRINGS);
+    }
+  }
+  for (uint32_t cls : classes) ++totals_.bloom_packets[cls];
 }
 
 void Bench::sample_match() {
@@ -421,8 +434,8 @@ void Bench::sample_match() {
   if (!(top.o_match_axis_tvalid && top.i_match_axis_tready)) return;
   last_activity_ = cycle_;
   uint32_t data = top.o_match_axis_tdata;
-  uint16_t pkt_num = data & 0xffff;
-  uint32_t rule = (data >> 16) & 0xfff;
+  uint16_t pkt_num = static_cast<uint16_t>(THR_GET(data, THR_MATCH_PKT_NUM));
+  uint32_t rule = THR_GET(data, THR_MATCH_RULE_ID);
   std::ostringstream text;
   text << "match record " << hex(data) << " (packet number " << pkt_num << ", rule " << rule
        << "): ";
@@ -488,19 +501,21 @@ void Bench::sample_registers() {
 
       // Apply the accepted write to the model in the cycle of its response
       if (write_resp_ == kOkay) {
-        if (write_address_ == kRegGenCtrl && (write_data_ & 1)) model_->swap();
-        if (write_address_ == kRegCtrl) model_->set_ctrl(write_data_ & 1, (write_data_ >> 1) & 1);
-        if (write_address_ == kRegTableSel) table_sel_cache_ = write_data_ & 0xff;
-        if (write_address_ == kRegTableIndex) table_index_cache_ = write_data_ & 0xffff;
-        if (write_address_ >= kRegTableData && write_address_ < kRegTableData + 4 * thr::kTableWords &&
+        if (write_address_ == THR_REG_GEN_CTRL && THR_GET(write_data_, THR_GEN_CTRL_SWAP)) model_->swap();
+        if (write_address_ == THR_REG_CTRL) {
+          model_->set_ctrl(THR_GET(write_data_, THR_CTRL_INSPECT_EN), THR_GET(write_data_, THR_CTRL_FLOW_EN));
+        }
+        if (write_address_ == THR_REG_TABLE_SEL) table_sel_cache_ = THR_GET(write_data_, THR_TABLE_SEL_TABLE);
+        if (write_address_ == THR_REG_TABLE_INDEX) table_index_cache_ = THR_GET(write_data_, THR_TABLE_INDEX_ENTRY);
+        if (write_address_ >= THR_REG_TABLE_DATA(0) && write_address_ < THR_REG_TABLE_DATA(THR_TABLE_WORDS) &&
             (write_address_ & 3) == 0) {
-          data_cache_[(write_address_ - kRegTableData) / 4] = write_data_;
+          data_cache_[(write_address_ - THR_REG_TABLE_DATA(0)) / 4] = write_data_;
         }
       }
-      if (write_address_ == kRegTableCmd && write_data_ == 2) data_cache_.fill(-1);
+      if (write_address_ == THR_REG_TABLE_CMD && write_data_ == THR_TABLE_CMD_READ) data_cache_.fill(-1);
 
       // Forget an entry written outside table_command, which records its own writes
-      if (write_address_ == kRegTableCmd && write_data_ == 1 && write_resp_ == kOkay) {
+      if (write_address_ == THR_REG_TABLE_CMD && write_data_ == THR_TABLE_CMD_WRITE && write_resp_ == kOkay) {
         auto& shadow = banks_[(model_->gen_number() + 1) & 1];
         if (table_sel_cache_ < 0 || table_index_cache_ < 0) {
           shadow.clear();
@@ -582,17 +597,17 @@ uint32_t Bench::reg_read(uint16_t address, int expect) {
 
 int Bench::table_command(uint8_t table, uint32_t index, uint32_t command,
                          const thr::TableWords* words) {
-  if (table_sel_cache_ != table) write_register(kRegTableSel, table);
-  if (table_index_cache_ != static_cast<int64_t>(index)) write_register(kRegTableIndex, index);
+  if (table_sel_cache_ != table) write_register(THR_REG_TABLE_SEL, table);
+  if (table_index_cache_ != static_cast<int64_t>(index)) write_register(THR_REG_TABLE_INDEX, index);
   if (words) {
     for (int w = 0; w < thr::kTableWords; ++w) {
       if (data_cache_[w] != static_cast<int64_t>((*words)[w])) {
-        write_register(kRegTableData + 4 * w, (*words)[w]);
+        write_register(THR_REG_TABLE_DATA(w), (*words)[w]);
       }
     }
   }
-  int resp = write_register(kRegTableCmd, command);
-  if (command == 1 && resp == kOkay && words) {
+  int resp = write_register(THR_REG_TABLE_CMD, command);
+  if (command == THR_TABLE_CMD_WRITE && resp == kOkay && words) {
     banks_[(model_->gen_number() + 1) & 1][static_cast<uint32_t>(table) << 16 | index] = *words;
   }
   return resp;
@@ -634,14 +649,14 @@ thr::TableWords Bench::read_entry(uint8_t table, uint32_t index) {
     error("table read " + hex(table) + "[" + std::to_string(index) + "] answered " +
           std::to_string(resp));
   }
-  for (int w = 0; w < thr::kTableWords; ++w) words[w] = reg_read(kRegTableData + 4 * w);
+  for (int w = 0; w < thr::kTableWords; ++w) words[w] = reg_read(THR_REG_TABLE_DATA(w));
   return words;
 }
 
 void Bench::swap() {
-  reg_write(kRegGenCtrl, 1);
+  reg_write(THR_REG_GEN_CTRL, 1);
   wait_not_pending();
-  uint32_t number = reg_read(kRegGenNumber);
+  uint32_t number = reg_read(THR_REG_GEN_NUMBER);
   check(number == model_->gen_number(), "GEN_NUMBER " + std::to_string(number) +
                                             " after swap, expected " +
                                             std::to_string(model_->gen_number()));
@@ -649,9 +664,9 @@ void Bench::swap() {
 
 void Bench::wait_not_pending() {
   for (int poll = 0; poll < 100000; ++poll) {
-    uint32_t status = reg_read(kRegGenStatus);
-    if (!(status & kGenPending)) {
-      check((status & kGenValid) != 0, "GEN_STATUS.VALID clear after a swap");
+    uint32_t status = reg_read(THR_REG_GEN_STATUS);
+    if (!(status & THR_GEN_STATUS_PENDING_MASK)) {
+      check((status & THR_GEN_STATUS_VALID_MASK) != 0, "GEN_STATUS.VALID clear after a swap");
       return;
     }
     run(8);
@@ -660,7 +675,7 @@ void Bench::wait_not_pending() {
 }
 
 void Bench::set_ctrl(bool inspect, bool flow) {
-  reg_write(kRegCtrl, (inspect ? 1u : 0u) | (flow ? 2u : 0u));
+  reg_write(THR_REG_CTRL, (inspect ? 1u : 0u) | (flow ? 2u : 0u));
 }
 
 // Scoreboard
@@ -684,25 +699,63 @@ void Bench::drain(uint64_t limit) {
   }
 }
 
+uint64_t Bench::read_counter(uint32_t index) {
+  uint32_t low = reg_read(static_cast<uint16_t>(THR_REG_COUNTER_LO(index)));
+  uint32_t high = reg_read(static_cast<uint16_t>(THR_REG_COUNTER_HI(index)));
+  return thr_counter_value(low, high);
+}
+
 void Bench::check_counters() {
-  std::array<uint64_t, kCounters> want{};
-  want[0] = totals_.packets;
-  want[1] = totals_.bytes;
-  want[2] = totals_.with_rules;
-  want[3] = totals_.rules;
-  const int flag_counters[][2] = {{11, 56}, {12, 57}, {13, 58}, {14, 59}, {15, 51}, {16, 52},
-                                  {17, 53}, {18, 54}, {19, 55}, {22, 50}};
-  for (const auto& pair : flag_counters) want[pair[0]] = totals_.flags[pair[1] - 49];
-  want[20] = memory_.read_errors;
-  want[21] = memory_.write_errors;
-  const int checked[] = {0, 1, 2, 3, 11, 12, 13, 14, 15, 16, 17, 18, 19, 20, 21, 22};
-  for (int i : checked) {
-    uint32_t low = reg_read(kRegCounters + 8 * i);
-    uint32_t high = reg_read(kRegCounters + 8 * i + 4);
-    uint64_t value = (static_cast<uint64_t>(high) << 32) | low;
-    check(value == want[i], "counter " + std::to_string(i) + " reads " + std::to_string(value) +
-                                ", expected " + std::to_string(want[i]));
+  drain();
+  std::array<uint64_t, THR_COUNTERS> value{};
+  for (uint32_t i = 0; i < THR_COUNTERS; ++i) value[i] = read_counter(i);
+  auto flag = [&](int shift) { return totals_.flags[shift]; };
+
+  // Counters that follow from the verdicts and egress bytes
+  const std::pair<uint32_t, uint64_t> exact[] = {
+      {THR_CNT_PACKETS, totals_.packets},
+      {THR_CNT_BYTES, totals_.bytes},
+      {THR_CNT_RULE_PACKETS, totals_.with_rules},
+      {THR_CNT_RULES, totals_.rules},
+      {THR_CNT_NEW_FLOW, flag(THR_VERDICT_NEW_FLOW_SHIFT)},
+      {THR_CNT_GAP, flag(THR_VERDICT_GAP_SHIFT)},
+      {THR_CNT_RETRANSMISSION, flag(THR_VERDICT_RETRANSMISSION_SHIFT)},
+      {THR_CNT_CONTEXT_ERROR, flag(THR_VERDICT_CONTEXT_ERROR_SHIFT)},
+      {THR_CNT_UNSUPPORTED, flag(THR_VERDICT_UNSUPPORTED_SHIFT)},
+      {THR_CNT_FRAGMENT, flag(THR_VERDICT_FRAGMENT_SHIFT)},
+      {THR_CNT_LENGTH_ERROR, flag(THR_VERDICT_LENGTH_ERROR_SHIFT)},
+      {THR_CNT_TRUNCATED, flag(THR_VERDICT_TRUNCATED_SHIFT)},
+      {THR_CNT_MAC_ERROR, flag(THR_VERDICT_MAC_ERROR_SHIFT)},
+      {THR_CNT_AXI_READ_ERRORS, memory_.read_errors},
+      {THR_CNT_AXI_WRITE_ERRORS, memory_.write_errors},
+      {THR_CNT_NOT_INSPECTED, flag(THR_VERDICT_NOT_INSPECTED_SHIFT)},
+      {THR_CNT_SHORT_EVENTS, totals_.short_events},
+  };
+  for (const auto& [index, want] : exact) {
+    check(value[index] == want, "counter " + std::to_string(index) + " reads " + std::to_string(value[index]) +
+                                    ", expected " + std::to_string(want));
   }
+
+  // Internal counters, checked for consistency
+  uint64_t lookups = value[THR_CNT_CACHE_HITS] + value[THR_CNT_CACHE_MISSES];
+  check(lookups == totals_.context_packets,
+        "cache hits " + std::to_string(value[THR_CNT_CACHE_HITS]) + " and misses " +
+            std::to_string(value[THR_CNT_CACHE_MISSES]) + " differ from the " +
+            std::to_string(totals_.context_packets) + " packets that use a context");
+  check(value[THR_CNT_CONFIRMED] >= totals_.bloom_events,
+        "confirmed strings " + std::to_string(value[THR_CNT_CONFIRMED]) + " below the model's " +
+            std::to_string(totals_.bloom_events) + " Bloom-class events");
+  for (uint32_t cls = 0; cls < THR_BLOOM_CLASSES; ++cls) {
+    uint64_t candidates = value[THR_CNT_CANDIDATES(cls)];
+    check(candidates >= totals_.bloom_packets[cls],
+          "class " + std::to_string(cls) + " candidates " + std::to_string(candidates) + " below the " +
+              std::to_string(totals_.bloom_packets[cls]) + " packets with an event of the class");
+  }
+  note("counters: " + std::to_string(value[THR_CNT_PACKETS]) + " packets, " +
+       std::to_string(value[THR_CNT_BYTES]) + " bytes, " + std::to_string(value[THR_CNT_RULES]) + " rules, " +
+       std::to_string(value[THR_CNT_CONFIRMED]) + " confirmed, " + std::to_string(value[THR_CNT_SHORT_EVENTS]) +
+       " short events, " + std::to_string(value[THR_CNT_CACHE_HITS]) + " hits, " +
+       std::to_string(value[THR_CNT_CACHE_MISSES]) + " misses");
 }
 
 // Failures

@@ -14,6 +14,7 @@
 
 #include "thr_build.h"
 #include "thr_model.h"
+#include "thr_regs.h"
 #include "thr_table_builder.h"
 #include "thr_tables.h"
 
@@ -25,40 +26,7 @@ namespace thr_tb {
 constexpr int kOkay = 0;
 constexpr int kSlverr = 2;
 
-// Register map
-enum Register : uint16_t {
-  kRegId = 0x000,
-  kRegVersion = 0x004,
-  kRegConfig = 0x008,
-  kRegCtrl = 0x010,
-  kRegCtxBaseLo = 0x018,
-  kRegCtxBaseHi = 0x01C,
-  kRegGenCtrl = 0x020,
-  kRegGenStatus = 0x024,
-  kRegGenNumber = 0x028,
-  kRegErrStatus = 0x030,
-  kRegTableSel = 0x040,
-  kRegTableIndex = 0x044,
-  kRegTableCmd = 0x048,
-  kRegTableStatus = 0x04C,
-  kRegTableData = 0x080,
-  kRegCounters = 0x100,
-};
-
-constexpr int kCounters = 23;
-
-enum ErrorBit : uint32_t {
-  kErrAxiRead = 1u << 0,
-  kErrAxiWrite = 1u << 1,
-  kErrTableCmd = 1u << 2,
-  kErrSwap = 1u << 3,
-  kErrTableChain = 1u << 4,
-};
-
-enum GenStatusBit : uint32_t {
-  kGenPending = 1u << 0,
-  kGenValid = 1u << 1,
-};
+static_assert(THR_TABLE_WORDS == thr::kTableWords, "table word count differs between the header and the model");
 
 // Raised to end a test early
 struct TestFailure : std::runtime_error {
@@ -103,6 +71,7 @@ class ContextMemory {
 
   void init(const thr::Build& build, std::mt19937_64* rng);
   void set_region(uint64_t base) { base_ = base; }
+  void clear_region() { memory_.clear(); }
   Config& config() { return config_; }
   void reset();
   void clear_contexts() { memory_.clear(); }
@@ -167,13 +136,17 @@ struct RecordSet {
   std::set<uint32_t> seen;
 };
 
-// Totals seen at egress, for the counter checks
+// Totals of the model's results for the packets seen at egress, for the counter checks
 struct EgressTotals {
   uint64_t packets = 0;
   uint64_t bytes = 0;
   uint64_t with_rules = 0;
   uint64_t rules = 0;
-  std::array<uint64_t, 16> flags{};  // verdict bits 49 to 64
+  std::array<uint64_t, 64> flags{};  // packets with each verdict bit set
+  uint64_t context_packets = 0;
+  uint64_t short_events = 0;
+  uint64_t bloom_events = 0;
+  std::array<uint64_t, 3> bloom_packets{};  // packets with an event of each Bloom class
 };
 
 // Ready outputs seen before the last edge
@@ -254,6 +227,7 @@ class Bench {
   void drain(uint64_t limit = 2000000);
   bool outstanding() const;
   void check_counters();
+  uint64_t read_counter(uint32_t index);
   const EgressTotals& totals() const { return totals_; }
   uint64_t last_egress_first_cycle = 0;
 

@@ -8,6 +8,7 @@
 #include <functional>
 #include <sstream>
 
+#include "Vthr_top.h"
 #include "thr_tb.h"
 
 namespace thr_tb {
@@ -24,74 +25,84 @@ struct TableSpec {
   int entries;
 };
 
-std::vector<TableSpec> table_specs(const thr::Build& build) {
+// Selectors and entry counts from the register header
+std::vector<TableSpec> table_specs() {
+  auto entries = [](uint32_t count) { return static_cast<int>(count); };
   std::vector<TableSpec> specs = {
-      {thr::kTableAddress, build.addr_entries},
-      {thr::kTablePortRange, build.port_ranges},
-      {thr::kTableClass, build.header_classes},
-      {thr::kTableH3Seed, 896},
-      {thr::kTableShort, build.short_entries},
+      {THR_TABLE_ADDRESS, entries(THR_ADDRESS_ENTRIES)},
+      {THR_TABLE_PORT_RANGE, entries(THR_PORT_RANGE_ENTRIES)},
+      {THR_TABLE_CLASS, entries(THR_CLASS_ENTRIES)},
+      {THR_TABLE_H3_SEED, entries(THR_H3_SEED_ENTRIES)},
+      {THR_TABLE_SHORT, entries(THR_SHORT_TABLE_ENTRIES)},
   };
-  for (int cls = 0; cls < 3; ++cls) {
-    for (int hash = 0; hash < 4; ++hash) {
-      specs.push_back({static_cast<uint8_t>(thr::kTableBloomBase + 4 * cls + hash), build.bloom_words()});
+  for (uint32_t cls = 0; cls < THR_BLOOM_CLASSES; ++cls) {
+    for (uint32_t hash = 0; hash < THR_BLOOM_HASHES; ++hash) {
+      specs.push_back({static_cast<uint8_t>(THR_TABLE_BLOOM(cls, hash)), entries(THR_BLOOM_ENTRIES)});
     }
   }
-  for (int cls = 0; cls < 3; ++cls) {
-    specs.push_back({static_cast<uint8_t>(thr::kTableDispBase + cls), build.buckets});
-    specs.push_back({static_cast<uint8_t>(thr::kTableSigBase + cls), build.buckets * 4});
-    specs.push_back({static_cast<uint8_t>(thr::kTableLinkBase + cls), build.buckets});
+  for (uint32_t cls = 0; cls < THR_BLOOM_CLASSES; ++cls) {
+    specs.push_back({static_cast<uint8_t>(THR_TABLE_DISP(cls)), entries(THR_DISP_ENTRIES)});
+    specs.push_back({static_cast<uint8_t>(THR_TABLE_SIG(cls)), entries(THR_SIG_ENTRIES)});
+    specs.push_back({static_cast<uint8_t>(THR_TABLE_LINK(cls)), entries(THR_LINK_ENTRIES)});
   }
-  specs.push_back({thr::kTableString, build.strings()});
-  specs.push_back({thr::kTableRuleList, build.rule_list_words});
-  specs.push_back({thr::kTableRule, build.rules});
+  specs.push_back({THR_TABLE_STRING, entries(THR_STRING_ENTRIES)});
+  specs.push_back({THR_TABLE_RULE_LIST, entries(THR_RULE_LIST_ENTRIES)});
+  specs.push_back({THR_TABLE_RULE, entries(THR_RULE_ENTRIES)});
   return specs;
 }
 
 // Random entry with only the named fields set
-thr::TableWords random_entry(const thr::Build& build, uint8_t selector, std::mt19937_64& rng) {
+thr::TableWords random_entry(uint8_t selector, std::mt19937_64& rng) {
   thr::TableWords words{};
   auto draw = [&](uint32_t mask) { return static_cast<uint32_t>(rng()) & mask; };
-  const uint32_t bounds = 0x3fff3fff;
-  const uint32_t bucket_mask = (1u << build.bucket_w()) - 1;
-  if (selector == thr::kTableAddress) {
+  const uint32_t bounds = THR_STRING_W1_LO_MASK | THR_STRING_W1_HI_MASK;
+  if (selector == THR_TABLE_ADDRESS) {
     for (int w = 0; w < 4; ++w) words[w] = draw(~0u);
-    words[4] = draw(0x800001ff);
-  } else if (selector == thr::kTablePortRange) {
+    words[4] = draw(THR_ADDRESS_W4_PREFIX_LEN_MASK | THR_ADDRESS_W4_IPV6_MASK | THR_ADDRESS_W4_VALID_MASK);
+  } else if (selector == THR_TABLE_PORT_RANGE) {
+    words[0] = draw(THR_PORT_RANGE_W0_LOW_MASK | THR_PORT_RANGE_W0_HIGH_MASK);
+  } else if (selector == THR_TABLE_CLASS) {
+    words[0] = draw(THR_CLASS_W0_VALID_MASK | THR_CLASS_W0_FAMILY_MASK | THR_CLASS_W0_PROTO_ANY_MASK |
+                    THR_CLASS_W0_PROTO_MASK);
+    words[1] = draw(THR_CLASS_W1_SRC_ADDR_MASK | THR_CLASS_W1_SRC_ADDR_ANY_MASK | THR_CLASS_W1_SRC_ADDR_INV_MASK |
+                    THR_CLASS_W1_DST_ADDR_MASK | THR_CLASS_W1_DST_ADDR_ANY_MASK | THR_CLASS_W1_DST_ADDR_INV_MASK);
+    words[2] = draw(THR_CLASS_W2_SRC_RANGE_MASK | THR_CLASS_W2_SRC_RANGE_ANY_MASK |
+                    THR_CLASS_W2_SRC_RANGE_INV_MASK | THR_CLASS_W2_DST_RANGE_MASK |
+                    THR_CLASS_W2_DST_RANGE_ANY_MASK | THR_CLASS_W2_DST_RANGE_INV_MASK);
+    words[3] = draw(THR_CLASS_W3_FLAGS_VALUE_MASK | THR_CLASS_W3_FLAGS_MASK_MASK);
+  } else if (selector == THR_TABLE_H3_SEED) {
+    words[0] = draw(THR_H3_W0_SEED_MASK);
+  } else if (selector == THR_TABLE_SHORT) {
+    words[0] = draw(THR_SHORT_W0_BYTE0_MASK | THR_SHORT_W0_BYTE1_MASK | THR_SHORT_W0_BYTE2_MASK |
+                    THR_SHORT_W0_LEN_MASK);
+    words[1] = draw(THR_SHORT_W1_LO_MASK | THR_SHORT_W1_HI_MASK);
+  } else if (selector >= THR_TABLE_BLOOM(0, 0) && selector <= THR_TABLE_BLOOM(2, 3)) {
     words[0] = draw(~0u);
-  } else if (selector == thr::kTableClass) {
-    words[0] = draw(0xff0f);
-    words[1] = draw(0x03ff03ff);
-    words[2] = draw(0x03ff03ff);
-    words[3] = draw(0xffff);
-  } else if (selector == thr::kTableH3Seed) {
-    words[0] = draw((1u << build.bloom_hash_w) - 1);
-  } else if (selector == thr::kTableShort) {
-    words[0] = draw(0x03ffffff);
-    words[1] = draw(bounds);
-  } else if (selector >= thr::kTableBloomBase && selector < thr::kTableBloomBase + 12) {
-    words[0] = draw(~0u);
-  } else if (selector >= thr::kTableDispBase && selector < thr::kTableDispBase + 3) {
-    words[0] = draw(bucket_mask);
-  } else if (selector >= thr::kTableSigBase && selector < thr::kTableSigBase + 3) {
-    int cls = selector - thr::kTableSigBase;
+  } else if (selector >= THR_TABLE_DISP(0) && selector <= THR_TABLE_DISP(2)) {
+    words[0] = draw(THR_DISP_W0_DISP_MASK);
+  } else if (selector >= THR_TABLE_SIG(0) && selector <= THR_TABLE_SIG(2)) {
+    int cls = selector - THR_TABLE_SIG(0);
     int low[] = {4, 8, 16}, high[] = {7, 15, 64}, kept[] = {7, 15, 64};
     int length = low[cls] + static_cast<int>(rng() % (high[cls] - low[cls] + 1));
-    words[0] = draw(1) | static_cast<uint32_t>(length) << 1 | draw(0xfff) << 16;
+    words[0] = draw(THR_SIG_W0_VALID_MASK) | THR_PUT(THR_SIG_W0_LEN, length) | draw(THR_SIG_W0_STRING_ID_MASK);
     for (int b = 0; b < std::min(length, kept[cls]); ++b) {
-      words[1 + b / 4] |= draw(0xff) << (8 * (b % 4));
+      words[THR_SIG_BYTE_WORD(b)] |= draw(0xff) << THR_SIG_BYTE_SHIFT(b);
     }
-  } else if (selector >= thr::kTableLinkBase && selector < thr::kTableLinkBase + 3) {
-    words[0] = draw(bucket_mask | 0x80000000u);
-  } else if (selector == thr::kTableString) {
-    words[0] = draw(0x1fff1fff);
+  } else if (selector >= THR_TABLE_LINK(0) && selector <= THR_TABLE_LINK(2)) {
+    words[0] = draw(THR_LINK_W0_NEXT_MASK | THR_LINK_W0_VALID_MASK);
+  } else if (selector == THR_TABLE_STRING) {
+    words[0] = draw(THR_STRING_W0_LIST_PTR_MASK | THR_STRING_W0_LIST_COUNT_MASK);
     words[1] = draw(bounds);
-  } else if (selector == thr::kTableRuleList) {
-    words[0] = draw(0x3fff3fff);
-    words[1] = draw(0x3fff3fff);
-  } else if (selector == thr::kTableRule) {
-    words[0] = draw(0xff1f);
-    for (int w = 1; w <= 4; ++w) words[w] = draw(bounds);
+  } else if (selector == THR_TABLE_RULE_LIST) {
+    const uint32_t column = THR_COLUMN_VALID_MASK | THR_COLUMN_SLOT_MASK | THR_COLUMN_RULE_MASK;
+    for (uint32_t i = 0; i < 4; ++i) {
+      words[THR_RULE_LIST_COLUMN_WORD(i)] |= draw(column) << THR_RULE_LIST_COLUMN_SHIFT(i);
+    }
+  } else if (selector == THR_TABLE_RULE) {
+    words[0] = draw(THR_RULE_W0_VALID_MASK | THR_RULE_W0_SLOT_MASK_MASK | THR_RULE_W0_CLASS_MASK);
+    for (uint32_t slot = 0; slot < 4; ++slot) {
+      words[THR_RULE_WINDOW_WORD(slot)] = draw(THR_RULE_WINDOW_LO_MASK | THR_RULE_WINDOW_HI_MASK);
+    }
   }
   return words;
 }
@@ -134,8 +145,8 @@ thr::TableImage build_image(Bench& bench, const thr::RuleSet& set) {
 // Reset, context region, tables, swap and control
 void bring_up(Bench& bench, const thr::TableImage& image, bool inspect, bool flow) {
   bench.reset();
-  bench.reg_write(kRegCtxBaseLo, static_cast<uint32_t>(kContextBase));
-  bench.reg_write(kRegCtxBaseHi, static_cast<uint32_t>(kContextBase >> 32));
+  bench.reg_write(THR_REG_CTX_BASE_LO, static_cast<uint32_t>(kContextBase));
+  bench.reg_write(THR_REG_CTX_BASE_HI, static_cast<uint32_t>(kContextBase >> 32));
   bench.memory().set_region(kContextBase);
   bench.load_tables(image);
   bench.swap();
@@ -241,34 +252,34 @@ void test_registers(Bench& bench) {
     uint32_t reset;
     uint32_t mask;
   };
-  uint32_t config = static_cast<uint32_t>(build.beat_bytes) | static_cast<uint32_t>(build.lanes) << 8 |
-                    (build.small ? 1u << 16 : 0);
+  uint32_t config = THR_PUT(THR_CONFIG_BEAT_BYTES, build.beat_bytes) | THR_PUT(THR_CONFIG_LANES, build.lanes) |
+                    THR_PUT(THR_CONFIG_SMALL, build.small);
   std::vector<Spec> specs = {
-      {kRegId, "ID", 'R', 0x54485231, 0},
-      {kRegVersion, "VERSION", 'R', 0x00010000, 0},
-      {kRegConfig, "CONFIG", 'R', config, 0},
-      {kRegCtrl, "CTRL", 'W', 0, 0x3},
-      {kRegCtxBaseLo, "CTX_BASE_LO", 'W', 0, 0xffffff80},
-      {kRegCtxBaseHi, "CTX_BASE_HI", 'W', 0, 0xffffffff},
-      {kRegGenCtrl, "GEN_CTRL", 'O', 0, 0},
-      {kRegGenStatus, "GEN_STATUS", 'R', 0, 0},
-      {kRegGenNumber, "GEN_NUMBER", 'R', 0, 0},
-      {kRegErrStatus, "ERR_STATUS", 'C', 0, 0x1f},
-      {kRegTableSel, "TABLE_SEL", 'W', 0, 0xff},
-      {kRegTableIndex, "TABLE_INDEX", 'W', 0, 0xffff},
-      {kRegTableCmd, "TABLE_CMD", 'O', 0, 0},
-      {kRegTableStatus, "TABLE_STATUS", 'R', 0, 0},
+      {THR_REG_ID, "ID", 'R', THR_ID_VALUE, 0},
+      {THR_REG_VERSION, "VERSION", 'R', THR_VERSION_VALUE, 0},
+      {THR_REG_CONFIG, "CONFIG", 'R', config, 0},
+      {THR_REG_CTRL, "CTRL", 'W', 0, THR_CTRL_INSPECT_EN_MASK | THR_CTRL_FLOW_EN_MASK},
+      {THR_REG_CTX_BASE_LO, "CTX_BASE_LO", 'W', 0, THR_CTX_BASE_LO_ADDR_MASK},
+      {THR_REG_CTX_BASE_HI, "CTX_BASE_HI", 'W', 0, 0xffffffff},
+      {THR_REG_GEN_CTRL, "GEN_CTRL", 'O', 0, 0},
+      {THR_REG_GEN_STATUS, "GEN_STATUS", 'R', 0, 0},
+      {THR_REG_GEN_NUMBER, "GEN_NUMBER", 'R', 0, 0},
+      {THR_REG_ERR_STATUS, "ERR_STATUS", 'C', 0, 0},
+      {THR_REG_TABLE_SEL, "TABLE_SEL", 'W', 0, THR_TABLE_SEL_TABLE_MASK},
+      {THR_REG_TABLE_INDEX, "TABLE_INDEX", 'W', 0, THR_TABLE_INDEX_ENTRY_MASK},
+      {THR_REG_TABLE_CMD, "TABLE_CMD", 'O', 0, 0},
+      {THR_REG_TABLE_STATUS, "TABLE_STATUS", 'R', 0, 0},
   };
-  for (int w = 0; w < thr::kTableWords; ++w) {
-    specs.push_back({static_cast<uint16_t>(kRegTableData + 4 * w), "TABLE_DATA", 'W', 0, 0xffffffff});
+  for (uint32_t w = 0; w < THR_TABLE_WORDS; ++w) {
+    specs.push_back({static_cast<uint16_t>(THR_REG_TABLE_DATA(w)), "TABLE_DATA", 'W', 0, 0xffffffff});
   }
   auto name = [](const Spec& spec) { return std::string(spec.name) + " at " + hex(spec.address); };
 
   // Counters read zero after reset and refuse writes, reported once for the block
   bench.note("counters");
   std::string refused, nonzero, written;
-  for (int i = 0; i < 2 * kCounters; ++i) {
-    uint16_t address = static_cast<uint16_t>(kRegCounters + 4 * i);
+  for (uint32_t i = 0; i < 2 * THR_COUNTERS; ++i) {
+    uint16_t address = static_cast<uint16_t>(i % 2 ? THR_REG_COUNTER_HI(i / 2) : THR_REG_COUNTER_LO(i / 2));
     uint32_t value = 0;
     if (bench.read_register(address, value) != kOkay) refused += " " + hex(address);
     else if (value != 0) nonzero += " " + hex(address);
@@ -321,8 +332,8 @@ void test_registers(Bench& bench) {
       held[spec.address] = pattern & spec.mask;
     }
   }
-  bench.reg_write(kRegCtrl, 0);
-  held[kRegCtrl] = 0;
+  bench.reg_write(THR_REG_CTRL, 0);
+  held[THR_REG_CTRL] = 0;
 
   // Nothing moved behind the refused accesses
   bench.note("values after every access");
@@ -334,31 +345,31 @@ void test_registers(Bench& bench) {
   }
 
   // GEN_CTRL without SWAP does nothing
-  bench.reg_write(kRegGenCtrl, 0xfffffffe);
-  bench.check(bench.reg_read(kRegGenNumber) == 0, "GEN_NUMBER moved on GEN_CTRL write of 0xfffffffe");
-  bench.check(bench.reg_read(kRegGenStatus) == 0, "GEN_STATUS moved on GEN_CTRL write of 0xfffffffe");
+  bench.reg_write(THR_REG_GEN_CTRL, 0xfffffffe);
+  bench.check(bench.reg_read(THR_REG_GEN_NUMBER) == 0, "GEN_NUMBER moved on GEN_CTRL write of 0xfffffffe");
+  bench.check(bench.reg_read(THR_REG_GEN_STATUS) == 0, "GEN_STATUS moved on GEN_CTRL write of 0xfffffffe");
 
   // ERR_STATUS clears only the bits written as one
   bench.note("ERR_STATUS write-one-to-clear");
-  bench.reg_write(kRegTableSel, thr::kTableAddress);
-  bench.reg_write(kRegTableIndex, 0);
-  bench.reg_write(kRegTableCmd, 3, kSlverr);
-  bench.check(bench.reg_read(kRegTableStatus) == 1, "TABLE_STATUS.ERROR clear after command value 3");
-  bench.check(bench.reg_read(kRegErrStatus) == kErrTableCmd, "ERR_STATUS not TABLE_CMD after command value 3");
-  bench.reg_write(kRegErrStatus, 0);
-  bench.reg_write(kRegErrStatus, ~static_cast<uint32_t>(kErrTableCmd));
-  bench.check(bench.reg_read(kRegErrStatus) == kErrTableCmd, "ERR_STATUS.TABLE_CMD cleared by writing zero to it");
-  bench.reg_write(kRegTableCmd, 2);
-  bench.check(bench.reg_read(kRegTableStatus) == 0, "TABLE_STATUS.ERROR still set after a completed command");
-  bench.check(bench.reg_read(kRegErrStatus) == kErrTableCmd, "ERR_STATUS.TABLE_CMD cleared by a completed command");
-  bench.reg_write(kRegErrStatus, kErrTableCmd);
-  bench.check(bench.reg_read(kRegErrStatus) == 0, "ERR_STATUS.TABLE_CMD not cleared by writing one");
+  bench.reg_write(THR_REG_TABLE_SEL, THR_TABLE_ADDRESS);
+  bench.reg_write(THR_REG_TABLE_INDEX, 0);
+  bench.reg_write(THR_REG_TABLE_CMD, 3, kSlverr);
+  bench.check(bench.reg_read(THR_REG_TABLE_STATUS) == 1, "TABLE_STATUS.ERROR clear after command value 3");
+  bench.check(bench.reg_read(THR_REG_ERR_STATUS) == THR_ERR_STATUS_TABLE_CMD_MASK, "ERR_STATUS not TABLE_CMD after command value 3");
+  bench.reg_write(THR_REG_ERR_STATUS, 0);
+  bench.reg_write(THR_REG_ERR_STATUS, ~static_cast<uint32_t>(THR_ERR_STATUS_TABLE_CMD_MASK));
+  bench.check(bench.reg_read(THR_REG_ERR_STATUS) == THR_ERR_STATUS_TABLE_CMD_MASK, "ERR_STATUS.TABLE_CMD cleared by writing zero to it");
+  bench.reg_write(THR_REG_TABLE_CMD, 2);
+  bench.check(bench.reg_read(THR_REG_TABLE_STATUS) == 0, "TABLE_STATUS.ERROR still set after a completed command");
+  bench.check(bench.reg_read(THR_REG_ERR_STATUS) == THR_ERR_STATUS_TABLE_CMD_MASK, "ERR_STATUS.TABLE_CMD cleared by a completed command");
+  bench.reg_write(THR_REG_ERR_STATUS, THR_ERR_STATUS_TABLE_CMD_MASK);
+  bench.check(bench.reg_read(THR_REG_ERR_STATUS) == 0, "ERR_STATUS.TABLE_CMD not cleared by writing one");
 
   // A read and a write in the same cycle, the write first
   bench.note("read and write in one cycle");
   uint32_t value = static_cast<uint32_t>(bench.draw());
-  bench.start_write(kRegCtxBaseHi, value);
-  bench.start_read(kRegCtxBaseHi);
+  bench.start_write(THR_REG_CTX_BASE_HI, value);
+  bench.start_read(THR_REG_CTX_BASE_HI);
   while (bench.register_busy()) bench.tick();
   bench.check(bench.last_write_resp() == kOkay && bench.last_read_resp() == kOkay, "same-cycle access refused");
   bench.check(bench.last_read_data() == value, "read in the cycle of a write to CTX_BASE_HI returned " +
@@ -366,27 +377,286 @@ void test_registers(Bench& bench) {
 
   // Access timing
   uint64_t start = bench.cycle();
-  bench.reg_write(kRegTableIndex, 5);
+  bench.reg_write(THR_REG_TABLE_INDEX, 5);
   uint64_t write_cycles = bench.cycle() - start;
   start = bench.cycle();
-  bench.reg_read(kRegTableIndex);
+  bench.reg_read(THR_REG_TABLE_INDEX);
   uint64_t read_cycles = bench.cycle() - start;
   start = bench.cycle();
-  bench.reg_write(kRegTableCmd, 1);
+  bench.reg_write(THR_REG_TABLE_CMD, 1);
   bench.note("register write " + std::to_string(write_cycles) + " cycles, read " + std::to_string(read_cycles) +
              ", table command " + std::to_string(bench.cycle() - start));
 
   // Counter holding register
-  uint32_t low = bench.reg_read(kRegCounters);
-  uint32_t high = bench.reg_read(kRegCounters + 4);
+  uint32_t low = bench.reg_read(THR_REG_COUNTER_LO(THR_CNT_PACKETS));
+  uint32_t high = bench.reg_read(THR_REG_COUNTER_HI(THR_CNT_PACKETS));
   bench.check(low == 0 && high == 0, "packet counter not zero without traffic");
 }
 
-void test_table_access(Bench& bench) {
+// Entry of an image, zero when the image does not hold it
+thr::TableWords image_entry(const thr::TableImage& image, uint32_t table, uint32_t index) {
+  for (const thr::TableEntry& entry : image) {
+    if (entry.table == table && entry.index == index) return entry.words;
+  }
+  return thr::TableWords{};
+}
+
+// Write an entry, read it back and compare every word
+void write_and_read(Bench& bench, uint32_t table, uint32_t index, const thr::TableWords& words, const char* what) {
+  int resp = bench.table_command(static_cast<uint8_t>(table), index, THR_TABLE_CMD_WRITE, &words);
+  bench.check(resp == kOkay, std::string(what) + " write answered " + std::to_string(resp));
+  bench.model().table_write(static_cast<uint8_t>(table), index, words);
+  thr::TableWords seen = bench.read_entry(static_cast<uint8_t>(table), index);
+  bench.check(seen == words, std::string(what) + " reads back " + words_text(seen) + ", written " + words_text(words));
+}
+
+void test_register_header(Bench& bench) {
   const thr::Build& build = bench.build();
+  bench.reset();
+
+  // Every register by its header name, at its reset value
+  bench.note("registers at their reset values");
+  const uint32_t config = THR_PUT(THR_CONFIG_BEAT_BYTES, build.beat_bytes) | THR_PUT(THR_CONFIG_LANES, build.lanes) |
+                          THR_PUT(THR_CONFIG_SMALL, build.small);
+  const struct {
+    const char* name;
+    uint32_t address;
+    bool readable;
+    uint32_t reset;
+  } registers[] = {
+      {"ID", THR_REG_ID, true, THR_ID_VALUE},
+      {"VERSION", THR_REG_VERSION, true, THR_VERSION_VALUE},
+      {"CONFIG", THR_REG_CONFIG, true, config},
+      {"CTRL", THR_REG_CTRL, true, 0},
+      {"CTX_BASE_LO", THR_REG_CTX_BASE_LO, true, 0},
+      {"CTX_BASE_HI", THR_REG_CTX_BASE_HI, true, 0},
+      {"GEN_CTRL", THR_REG_GEN_CTRL, false, 0},
+      {"GEN_STATUS", THR_REG_GEN_STATUS, true, 0},
+      {"GEN_NUMBER", THR_REG_GEN_NUMBER, true, 0},
+      {"ERR_STATUS", THR_REG_ERR_STATUS, true, 0},
+      {"TABLE_SEL", THR_REG_TABLE_SEL, true, 0},
+      {"TABLE_INDEX", THR_REG_TABLE_INDEX, true, 0},
+      {"TABLE_CMD", THR_REG_TABLE_CMD, false, 0},
+      {"TABLE_STATUS", THR_REG_TABLE_STATUS, true, 0},
+  };
+  for (const auto& reg : registers) {
+    uint16_t address = static_cast<uint16_t>(reg.address);
+    uint32_t value = bench.reg_read(address, reg.readable ? kOkay : kSlverr);
+    if (reg.readable) {
+      bench.check(value == reg.reset, std::string(reg.name) + " reads " + hex(value) + ", expected " + hex(reg.reset));
+    }
+  }
+  for (uint32_t w = 0; w < THR_TABLE_WORDS; ++w) {
+    uint32_t value = bench.reg_read(static_cast<uint16_t>(THR_REG_TABLE_DATA(w)));
+    bench.check(value == 0, "TABLE_DATA" + std::to_string(w) + " reads " + hex(value) + " after reset");
+  }
+  for (uint32_t i = 0; i < THR_COUNTERS; ++i) {
+    uint32_t low = bench.reg_read(static_cast<uint16_t>(THR_REG_COUNTER_LO(i)));
+    uint32_t high = bench.reg_read(static_cast<uint16_t>(THR_REG_COUNTER_HI(i)));
+    bench.check(low == 0 && high == 0, "counter " + std::to_string(i) + " not zero after reset");
+  }
+  bench.reg_read(static_cast<uint16_t>(THR_REG_COUNTER_LO(THR_COUNTERS)), kSlverr);
+
+  // Fields of the read-only registers
+  uint32_t version = bench.reg_read(THR_REG_VERSION);
+  bench.check(THR_GET(version, THR_VERSION_MAJOR) == 1 && THR_GET(version, THR_VERSION_MINOR) == 0,
+              "VERSION fields read " + hex(version));
+  uint32_t read_config = bench.reg_read(THR_REG_CONFIG);
+  bench.check(THR_GET(read_config, THR_CONFIG_BEAT_BYTES) == THR_BEAT_BYTES &&
+                  THR_GET(read_config, THR_CONFIG_LANES) == THR_LANES &&
+                  THR_GET(read_config, THR_CONFIG_SMALL) == (build.small ? 1u : 0u),
+              "CONFIG fields differ from the header's build constants: " + hex(read_config));
+
+  // Fields of the read-write registers
+  bench.note("register fields");
+  bench.reg_write(THR_REG_CTRL, THR_PUT(THR_CTRL_FLOW_EN, 1));
+  uint32_t ctrl = bench.reg_read(THR_REG_CTRL);
+  bench.check(THR_GET(ctrl, THR_CTRL_FLOW_EN) == 1 && THR_GET(ctrl, THR_CTRL_INSPECT_EN) == 0,
+              "CTRL reads " + hex(ctrl) + " after setting FLOW_EN");
+  bench.reg_write(THR_REG_CTRL, THR_PUT(THR_CTRL_INSPECT_EN, 1));
+  ctrl = bench.reg_read(THR_REG_CTRL);
+  bench.check(THR_GET(ctrl, THR_CTRL_FLOW_EN) == 0 && THR_GET(ctrl, THR_CTRL_INSPECT_EN) == 1,
+              "CTRL reads " + hex(ctrl) + " after setting INSPECT_EN");
+  bench.reg_write(THR_REG_CTRL, 0);
+  bench.reg_write(THR_REG_CTX_BASE_LO, ~0u);
+  uint32_t base = bench.reg_read(THR_REG_CTX_BASE_LO);
+  bench.check(base == THR_CTX_BASE_LO_ADDR_MASK, "CTX_BASE_LO keeps " + hex(base) + " of all ones");
+  bench.reg_write(THR_REG_TABLE_SEL, ~0u);
+  bench.reg_write(THR_REG_TABLE_INDEX, ~0u);
+  bench.check(bench.reg_read(THR_REG_TABLE_SEL) == THR_TABLE_SEL_TABLE_MASK, "TABLE_SEL keeps other bits than TABLE");
+  bench.check(bench.reg_read(THR_REG_TABLE_INDEX) == THR_TABLE_INDEX_ENTRY_MASK,
+              "TABLE_INDEX keeps other bits than ENTRY");
+  for (uint32_t w = 0; w < THR_TABLE_WORDS; ++w) {
+    bench.reg_write(static_cast<uint16_t>(THR_REG_TABLE_DATA(w)), 0x1000u * w + 0x5a);
+  }
+  for (uint32_t w = 0; w < THR_TABLE_WORDS; ++w) {
+    uint32_t value = bench.reg_read(static_cast<uint16_t>(THR_REG_TABLE_DATA(w)));
+    bench.check(value == 0x1000u * w + 0x5a, "TABLE_DATA" + std::to_string(w) + " reads " + hex(value));
+  }
+
+  // Error fields from a refused command
+  bench.reg_write(THR_REG_TABLE_SEL, 0);
+  bench.reg_write(THR_REG_TABLE_INDEX, 0);
+  bench.reg_write(THR_REG_TABLE_CMD, THR_TABLE_CMD_READ, kSlverr);
+  uint32_t errors = bench.reg_read(THR_REG_ERR_STATUS);
+  bench.check(THR_GET(errors, THR_ERR_STATUS_TABLE_CMD) == 1 && THR_GET(errors, THR_ERR_STATUS_SWAP) == 0,
+              "ERR_STATUS reads " + hex(errors) + " after a refused command");
+  bench.check(THR_GET(bench.reg_read(THR_REG_TABLE_STATUS), THR_TABLE_STATUS_ERROR) == 1,
+              "TABLE_STATUS.ERROR clear after a refused command");
+  bench.reg_write(THR_REG_ERR_STATUS, THR_PUT(THR_ERR_STATUS_TABLE_CMD, 1));
+  bench.check(bench.reg_read(THR_REG_ERR_STATUS) == 0, "ERR_STATUS.TABLE_CMD not cleared through its field");
+
+  // A rule set encoded by the table builder, decoded through the header. Every
+  // field of the compared entries is nonzero, so a wrong shift or mask shows.
+  bench.note("table words of every unit");
+  thr::RuleSet set;
+  thr::StringSpec short_string{{0x41, 0x7e, 0x09}, 3, 900};
+  thr::StringSpec long_string{{'h', 'e', 'a', 'd', 'e', 'r', '-', 'x', '9', '!'}, 12, 4000};
+  set.strings = {short_string, long_string};
+  thr::ClassSpec cls;
+  cls.family = THR_FAMILY_IPV4;
+  cls.proto_any = false;
+  cls.proto = 6;
+  cls.src_addr_any = false;
+  cls.src_addr_inv = true;
+  cls.src_addr = 3;
+  cls.dst_addr_inv = true;
+  cls.dst_addr = 6;
+  cls.src_range_inv = true;
+  cls.src_range = 2;
+  cls.dst_range_any = false;
+  cls.dst_range_inv = true;
+  cls.dst_range = 5;
+  cls.flags_value = 0x02;
+  cls.flags_mask = 0x12;
+  set.classes = {thr::ClassSpec{}, cls};
+  const uint32_t rule_id = 11;
+  set.rules.push_back(thr::RuleSpec{rule_id, 1, {{0, 3, 700}, {1, 12, 5000}}});
+  thr::BuiltTables built = thr::build_tables(build, set, bench.rng());
+  if (!built.ok) throw TestFailure("table builder refused the header rule set: " + built.error);
+  const uint32_t short_id = built.string_ids[0];
+  const uint32_t long_id = built.string_ids[1];
+  bench.check(short_id >= THR_STRING_ID_SHORT && long_id >= THR_STRING_ID_CLASS(1) && long_id < THR_STRING_ID_CLASS(2),
+              "string IDs " + std::to_string(short_id) + " and " + std::to_string(long_id) +
+                  " outside the header's ranges");
+
+  // Classifier, class entry
+  thr::TableWords class_words = image_entry(built.image, THR_TABLE_CLASS, 1);
+  thr::TableWords class_put{};
+  class_put[0] = THR_PUT(THR_CLASS_W0_VALID, 1) | THR_PUT(THR_CLASS_W0_FAMILY, cls.family) |
+                 THR_PUT(THR_CLASS_W0_PROTO_ANY, cls.proto_any) | THR_PUT(THR_CLASS_W0_PROTO, cls.proto);
+  class_put[1] = THR_PUT(THR_CLASS_W1_SRC_ADDR, cls.src_addr) | THR_PUT(THR_CLASS_W1_SRC_ADDR_ANY, cls.src_addr_any) |
+                 THR_PUT(THR_CLASS_W1_SRC_ADDR_INV, cls.src_addr_inv) | THR_PUT(THR_CLASS_W1_DST_ADDR, cls.dst_addr) |
+                 THR_PUT(THR_CLASS_W1_DST_ADDR_ANY, cls.dst_addr_any) | THR_PUT(THR_CLASS_W1_DST_ADDR_INV, cls.dst_addr_inv);
+  class_put[2] = THR_PUT(THR_CLASS_W2_SRC_RANGE, cls.src_range) |
+                 THR_PUT(THR_CLASS_W2_SRC_RANGE_ANY, cls.src_range_any) |
+                 THR_PUT(THR_CLASS_W2_SRC_RANGE_INV, cls.src_range_inv) | THR_PUT(THR_CLASS_W2_DST_RANGE, cls.dst_range) |
+                 THR_PUT(THR_CLASS_W2_DST_RANGE_ANY, cls.dst_range_any) |
+                 THR_PUT(THR_CLASS_W2_DST_RANGE_INV, cls.dst_range_inv);
+  class_put[3] = THR_PUT(THR_CLASS_W3_FLAGS_VALUE, cls.flags_value) | THR_PUT(THR_CLASS_W3_FLAGS_MASK, cls.flags_mask);
+  bench.check(class_put == class_words, "class entry from the header " + words_text(class_put) +
+                                            ", from the table builder " + words_text(class_words));
+  write_and_read(bench, THR_TABLE_CLASS, 1, class_put, "class entry 1");
+  thr::TableWords class_seen = bench.read_entry(THR_TABLE_CLASS, 1);
+  bench.check(THR_GET(class_seen[0], THR_CLASS_W0_PROTO) == 6 && THR_GET(class_seen[0], THR_CLASS_W0_FAMILY) == 1 &&
+                  THR_GET(class_seen[1], THR_CLASS_W1_SRC_ADDR) == 3 &&
+                  THR_GET(class_seen[2], THR_CLASS_W2_DST_RANGE) == 5 &&
+                  THR_GET(class_seen[3], THR_CLASS_W3_FLAGS_MASK) == 0x12,
+              "class entry fields read back wrong: " + words_text(class_seen));
+
+  // Matcher, short-string entry
+  const uint32_t short_index = short_id - THR_STRING_ID_SHORT;
+  thr::TableWords short_words = image_entry(built.image, THR_TABLE_SHORT, short_index);
+  thr::TableWords short_put{};
+  short_put[0] = THR_PUT(THR_SHORT_W0_BYTE0, 0x41) | THR_PUT(THR_SHORT_W0_BYTE1, 0x7e) |
+                 THR_PUT(THR_SHORT_W0_BYTE2, 0x09) | THR_PUT(THR_SHORT_W0_LEN, 3);
+  short_put[1] = THR_PUT(THR_SHORT_W1_LO, 3) | THR_PUT(THR_SHORT_W1_HI, 900);
+  bench.check(short_put == short_words, "short entry from the header " + words_text(short_put) +
+                                            ", from the table builder " + words_text(short_words));
+  write_and_read(bench, THR_TABLE_SHORT, short_index, short_put, "short entry");
+
+  // Verifier, signature entry of the class-1 string
+  bool found = false;
+  for (const thr::TableEntry& entry : built.image) {
+    if (entry.table != THR_TABLE_SIG(1) || !THR_GET(entry.words[0], THR_SIG_W0_VALID) ||
+        THR_GET(entry.words[0], THR_SIG_W0_STRING_ID) != long_id) {
+      continue;
+    }
+    found = true;
+    bench.check(THR_GET(entry.words[0], THR_SIG_W0_LEN) == long_string.bytes.size(),
+                "signature entry length field reads " + hex(entry.words[0]));
+    for (uint32_t b = 0; b < long_string.bytes.size(); ++b) {
+      uint32_t byte = (entry.words[THR_SIG_BYTE_WORD(b)] >> THR_SIG_BYTE_SHIFT(b)) & 0xff;
+      bench.check(byte == long_string.bytes[b], "signature byte " + std::to_string(b) + " reads " + hex(byte));
+    }
+    write_and_read(bench, entry.table, entry.index, entry.words, "signature entry");
+    break;
+  }
+  bench.check(found, "no signature entry holds string " + std::to_string(long_id));
+
+  // Correlator, rule entry, string entry and rule-list column
+  thr::TableWords rule_words = image_entry(built.image, THR_TABLE_RULE, rule_id);
+  thr::TableWords rule_put{};
+  rule_put[0] = THR_PUT(THR_RULE_W0_VALID, 1) | THR_PUT(THR_RULE_W0_SLOT_MASK, 3) | THR_PUT(THR_RULE_W0_CLASS, 1);
+  rule_put[THR_RULE_WINDOW_WORD(0)] = THR_PUT(THR_RULE_WINDOW_LO, 3) | THR_PUT(THR_RULE_WINDOW_HI, 700);
+  rule_put[THR_RULE_WINDOW_WORD(1)] = THR_PUT(THR_RULE_WINDOW_LO, 12) | THR_PUT(THR_RULE_WINDOW_HI, 5000);
+  bench.check(rule_put == rule_words, "rule entry from the header " + words_text(rule_put) +
+                                          ", from the table builder " + words_text(rule_words));
+  write_and_read(bench, THR_TABLE_RULE, rule_id, rule_put, "rule entry");
+  thr::TableWords string_words = image_entry(built.image, THR_TABLE_STRING, long_id);
+  bench.check(THR_GET(string_words[1], THR_STRING_W1_LO) == 12 && THR_GET(string_words[1], THR_STRING_W1_HI) == 4000 &&
+                  THR_GET(string_words[0], THR_STRING_W0_LIST_COUNT) == 1,
+              "string entry fields " + words_text(string_words));
+  uint32_t pointer = THR_GET(string_words[0], THR_STRING_W0_LIST_PTR);
+  thr::TableWords list_words = image_entry(built.image, THR_TABLE_RULE_LIST, pointer);
+  uint32_t position = rule_id % 4;
+  uint32_t column = (list_words[THR_RULE_LIST_COLUMN_WORD(position)] >> THR_RULE_LIST_COLUMN_SHIFT(position)) &
+                    THR_RULE_LIST_COLUMN_MASK;
+  bench.check(column == thr_column(rule_id, 1) && thr_column_rule(column, position) == rule_id &&
+                  THR_GET(column, THR_COLUMN_SLOT) == 1,
+              "rule-list column " + hex(column) + " does not name rule " + std::to_string(rule_id) + " slot 1");
+  write_and_read(bench, THR_TABLE_STRING, long_id, string_words, "string entry");
+  write_and_read(bench, THR_TABLE_RULE_LIST, pointer, list_words, "rule-list word");
+
+  // Generation fields and one counter, through a few frames
+  bench.note("generation fields and a counter");
+  bench.reg_write(THR_REG_GEN_CTRL, THR_PUT(THR_GEN_CTRL_SWAP, 1));
+  uint32_t status = bench.reg_read(THR_REG_GEN_STATUS);
+  bench.check(THR_GET(status, THR_GEN_STATUS_VALID) == 1, "GEN_STATUS.VALID clear after a swap: " + hex(status));
+  bench.wait_not_pending();
+  bench.check(bench.reg_read(THR_REG_GEN_NUMBER) == 1, "GEN_NUMBER not 1 after a swap");
+  bench.reg_write(THR_REG_CTRL, THR_PUT(THR_CTRL_INSPECT_EN, 1));
+  bench.egress_ready.hold = true;
+  FrameOptions options;
+  options.max_length = 300;
+  uint64_t bytes = 0;
+  for (int i = 0; i < 5; ++i) {
+    Frame frame = random_frame(bench.rng(), options);
+    bytes += frame.bytes.size();
+    bench.send(frame);
+  }
+  while (!bench.ingress_idle()) bench.tick();
+  bench.reg_write(THR_REG_GEN_CTRL, THR_PUT(THR_GEN_CTRL_SWAP, 1));
+  status = bench.reg_read(THR_REG_GEN_STATUS);
+  bench.check(THR_GET(status, THR_GEN_STATUS_PENDING) == 1, "GEN_STATUS.PENDING clear with old packets held");
+  bench.reg_write(THR_REG_GEN_CTRL, THR_PUT(THR_GEN_CTRL_SWAP, 1), kSlverr);
+  errors = bench.reg_read(THR_REG_ERR_STATUS);
+  bench.check(THR_GET(errors, THR_ERR_STATUS_SWAP) == 1, "ERR_STATUS.SWAP clear after a refused swap: " + hex(errors));
+  bench.reg_write(THR_REG_ERR_STATUS, THR_PUT(THR_ERR_STATUS_SWAP, 1));
+  bench.egress_ready.hold = false;
+  bench.drain();
+  bench.wait_not_pending();
+  uint64_t packets = bench.read_counter(THR_CNT_PACKETS);
+  uint64_t counted = bench.read_counter(THR_CNT_BYTES);
+  bench.check(packets == 5 && counted == bytes, "counters read " + std::to_string(packets) + " packets and " +
+                                                    std::to_string(counted) + " bytes, sent 5 and " +
+                                                    std::to_string(bytes));
+}
+
+void test_table_access(Bench& bench) {
   thr::Model& model = bench.model();
   bench.reset();
-  std::vector<TableSpec> specs = table_specs(build);
+  std::vector<TableSpec> specs = table_specs();
 
   // Entry counts agree between the model and the specification
   for (const TableSpec& spec : specs) {
@@ -403,7 +673,7 @@ void test_table_access(Bench& bench) {
     std::set<uint32_t> indexes = {0, static_cast<uint32_t>(spec.entries - 1)};
     while (indexes.size() < 4 && spec.entries > 4) indexes.insert(static_cast<uint32_t>(bench.draw() % spec.entries));
     for (uint32_t index : indexes) {
-      thr::TableWords words = random_entry(build, spec.selector, bench.rng());
+      thr::TableWords words = random_entry(spec.selector, bench.rng());
       int resp = bench.table_command(spec.selector, index, 1, &words);
       bench.check(resp == kOkay, "write of table " + hex(spec.selector) + "[" + std::to_string(index) + "] refused");
       if (resp == kOkay) model.table_write(spec.selector, index, words);
@@ -426,19 +696,19 @@ void test_table_access(Bench& bench) {
   bench.note("refused commands");
   auto expect_refused = [&](uint8_t selector, uint32_t index, uint32_t command, const std::string& what) {
     thr::TableWords before{};
-    for (int w = 0; w < thr::kTableWords; ++w) before[w] = bench.reg_read(kRegTableData + 4 * w);
-    thr::TableWords words = random_entry(build, thr::kTableAddress, bench.rng());
+    for (int w = 0; w < thr::kTableWords; ++w) before[w] = bench.reg_read(THR_REG_TABLE_DATA(w));
+    thr::TableWords words = random_entry(THR_TABLE_ADDRESS, bench.rng());
     if (command == 1) {
       for (int w = 0; w < thr::kTableWords; ++w) before[w] = words[w];
     }
     int resp = bench.table_command(selector, index, command, command == 1 ? &words : nullptr);
     bench.check(resp == kSlverr, what + " answered " + std::to_string(resp) + ", expected SLVERR");
-    bench.check(bench.reg_read(kRegTableStatus) == 1, what + " left TABLE_STATUS.ERROR clear");
-    bench.check((bench.reg_read(kRegErrStatus) & kErrTableCmd) != 0, what + " left ERR_STATUS.TABLE_CMD clear");
-    bench.reg_write(kRegErrStatus, kErrTableCmd);
+    bench.check(bench.reg_read(THR_REG_TABLE_STATUS) == 1, what + " left TABLE_STATUS.ERROR clear");
+    bench.check((bench.reg_read(THR_REG_ERR_STATUS) & THR_ERR_STATUS_TABLE_CMD_MASK) != 0, what + " left ERR_STATUS.TABLE_CMD clear");
+    bench.reg_write(THR_REG_ERR_STATUS, THR_ERR_STATUS_TABLE_CMD_MASK);
     if (command == 2) {
       for (int w = 0; w < thr::kTableWords; ++w) {
-        uint32_t value = bench.reg_read(kRegTableData + 4 * w);
+        uint32_t value = bench.reg_read(THR_REG_TABLE_DATA(w));
         bench.check(value == before[w], what + " changed TABLE_DATA" + std::to_string(w));
       }
     }
@@ -454,12 +724,12 @@ void test_table_access(Bench& bench) {
     expect_refused(selector, 0, 2, "read of unknown table " + hex(selector));
   }
   for (uint32_t command : {0u, 3u, 0xffffffffu}) {
-    expect_refused(thr::kTableAddress, 0, command, "command value " + hex(command));
+    expect_refused(THR_TABLE_ADDRESS, 0, command, "command value " + hex(command));
   }
 
   // A completed command clears TABLE_STATUS.ERROR
-  bench.read_entry(thr::kTableAddress, 0);
-  bench.check(bench.reg_read(kRegTableStatus) == 0, "TABLE_STATUS.ERROR still set after a completed command");
+  bench.read_entry(THR_TABLE_ADDRESS, 0);
+  bench.check(bench.reg_read(THR_REG_TABLE_STATUS) == 0, "TABLE_STATUS.ERROR still set after a completed command");
 
   // Refused writes left every entry alone
   bench.note("reading back after refused commands");
@@ -469,8 +739,8 @@ void test_table_access(Bench& bench) {
 void test_generation(Bench& bench) {
   thr::Model& model = bench.model();
   bench.reset();
-  bench.reg_write(kRegCtxBaseLo, static_cast<uint32_t>(kContextBase));
-  bench.reg_write(kRegCtxBaseHi, static_cast<uint32_t>(kContextBase >> 32));
+  bench.reg_write(THR_REG_CTX_BASE_LO, static_cast<uint32_t>(kContextBase));
+  bench.reg_write(THR_REG_CTX_BASE_HI, static_cast<uint32_t>(kContextBase >> 32));
   bench.memory().set_region(kContextBase);
   bench.set_ctrl(true, false);
   FrameOptions options;
@@ -478,28 +748,28 @@ void test_generation(Bench& bench) {
 
   // No generation yet
   bench.note("traffic before the first swap");
-  bench.check(bench.reg_read(kRegGenStatus) == 0, "GEN_STATUS not zero after reset");
+  bench.check(bench.reg_read(THR_REG_GEN_STATUS) == 0, "GEN_STATUS not zero after reset");
   for (int i = 0; i < 12; ++i) bench.send(random_frame(bench.rng(), options));
   bench.drain();
-  bench.check(bench.totals().flags[50 - 49] == 12, "model did not mark every packet before the first swap NOT_INSPECTED");
+  bench.check(bench.totals().flags[THR_VERDICT_NOT_INSPECTED_SHIFT] == 12, "model did not mark every packet before the first swap NOT_INSPECTED");
 
   // First swap with no traffic
   bench.note("first swap, no traffic");
   thr::TableImage image = build_image(bench, quiet_rule_set(bench.rng()));
   thr::TableWords first{}, second{}, refused{};
   first[0] = 0x11111111;
-  first[4] = 0x80000020;
+  first[4] = THR_PUT(THR_ADDRESS_W4_VALID, 1) | THR_PUT(THR_ADDRESS_W4_PREFIX_LEN, 32);
   second[0] = 0x22222222;
-  second[4] = 0x80000018;
+  second[4] = THR_PUT(THR_ADDRESS_W4_VALID, 1) | THR_PUT(THR_ADDRESS_W4_PREFIX_LEN, 24);
   refused[0] = 0x33333333;
-  refused[4] = 0x80000010;
+  refused[4] = THR_PUT(THR_ADDRESS_W4_VALID, 1) | THR_PUT(THR_ADDRESS_W4_PREFIX_LEN, 16);
   bench.load_tables(image);
-  bench.check(bench.table_command(thr::kTableAddress, 0, 1, &first) == kOkay, "table write refused");
-  model.table_write(thr::kTableAddress, 0, first);
-  bench.reg_write(kRegGenCtrl, 1);
-  uint32_t status = bench.reg_read(kRegGenStatus);
-  bench.check((status & kGenValid) != 0, "GEN_STATUS.VALID clear after the first swap");
-  bench.check(bench.reg_read(kRegGenNumber) == 1, "GEN_NUMBER not 1 after the first swap");
+  bench.check(bench.table_command(THR_TABLE_ADDRESS, 0, 1, &first) == kOkay, "table write refused");
+  model.table_write(THR_TABLE_ADDRESS, 0, first);
+  bench.reg_write(THR_REG_GEN_CTRL, 1);
+  uint32_t status = bench.reg_read(THR_REG_GEN_STATUS);
+  bench.check((status & THR_GEN_STATUS_VALID_MASK) != 0, "GEN_STATUS.VALID clear after the first swap");
+  bench.check(bench.reg_read(THR_REG_GEN_NUMBER) == 1, "GEN_NUMBER not 1 after the first swap");
   bench.wait_not_pending();
   for (int i = 0; i < 12; ++i) bench.send(random_frame(bench.rng(), options));
   bench.drain();
@@ -507,31 +777,31 @@ void test_generation(Bench& bench) {
   // Second bank, then a swap held pending by a packet at egress
   bench.note("swap held pending");
   bench.load_tables(image);
-  bench.check(bench.table_command(thr::kTableAddress, 0, 1, &second) == kOkay, "table write refused");
-  model.table_write(thr::kTableAddress, 0, second);
+  bench.check(bench.table_command(THR_TABLE_ADDRESS, 0, 1, &second) == kOkay, "table write refused");
+  model.table_write(THR_TABLE_ADDRESS, 0, second);
   bench.egress_ready.hold = true;
   for (int i = 0; i < 3; ++i) bench.send(random_frame(bench.rng(), options));
   while (!bench.ingress_idle()) bench.tick();
   bench.run(20);
-  bench.reg_write(kRegGenCtrl, 1);
-  status = bench.reg_read(kRegGenStatus);
-  bench.check(status == (kGenPending | kGenValid), "GEN_STATUS " + hex(status) + " with old packets held at egress");
-  bench.check(bench.reg_read(kRegGenNumber) == 2, "GEN_NUMBER not 2 after the second swap");
+  bench.reg_write(THR_REG_GEN_CTRL, 1);
+  status = bench.reg_read(THR_REG_GEN_STATUS);
+  bench.check(status == (THR_GEN_STATUS_PENDING_MASK | THR_GEN_STATUS_VALID_MASK), "GEN_STATUS " + hex(status) + " with old packets held at egress");
+  bench.check(bench.reg_read(THR_REG_GEN_NUMBER) == 2, "GEN_NUMBER not 2 after the second swap");
 
   // Refusals while pending
-  int resp = bench.table_command(thr::kTableAddress, 0, 1, &refused);
+  int resp = bench.table_command(THR_TABLE_ADDRESS, 0, 1, &refused);
   bench.check(resp == kSlverr, "table write while PENDING answered " + std::to_string(resp));
-  resp = bench.table_command(thr::kTableAddress, 0, 2, nullptr);
+  resp = bench.table_command(THR_TABLE_ADDRESS, 0, 2, nullptr);
   bench.check(resp == kSlverr, "table read while PENDING answered " + std::to_string(resp));
-  bench.check(bench.reg_read(kRegTableStatus) == 1, "TABLE_STATUS.ERROR clear after a refused command");
-  resp = bench.write_register(kRegGenCtrl, 1);
+  bench.check(bench.reg_read(THR_REG_TABLE_STATUS) == 1, "TABLE_STATUS.ERROR clear after a refused command");
+  resp = bench.write_register(THR_REG_GEN_CTRL, 1);
   bench.check(resp == kSlverr, "swap while PENDING answered " + std::to_string(resp));
-  bench.check(bench.reg_read(kRegGenNumber) == 2, "refused swap changed GEN_NUMBER");
-  uint32_t errors = bench.reg_read(kRegErrStatus);
-  bench.check(errors == (kErrTableCmd | kErrSwap), "ERR_STATUS " + hex(errors) + " after refusals, expected 0xc");
-  bench.reg_write(kRegErrStatus, kErrTableCmd | kErrSwap);
-  status = bench.reg_read(kRegGenStatus);
-  bench.check(status == (kGenPending | kGenValid), "PENDING cleared while old packets are held at egress");
+  bench.check(bench.reg_read(THR_REG_GEN_NUMBER) == 2, "refused swap changed GEN_NUMBER");
+  uint32_t errors = bench.reg_read(THR_REG_ERR_STATUS);
+  bench.check(errors == (THR_ERR_STATUS_TABLE_CMD_MASK | THR_ERR_STATUS_SWAP_MASK), "ERR_STATUS " + hex(errors) + " after refusals, expected 0xc");
+  bench.reg_write(THR_REG_ERR_STATUS, THR_ERR_STATUS_TABLE_CMD_MASK | THR_ERR_STATUS_SWAP_MASK);
+  status = bench.reg_read(THR_REG_GEN_STATUS);
+  bench.check(status == (THR_GEN_STATUS_PENDING_MASK | THR_GEN_STATUS_VALID_MASK), "PENDING cleared while old packets are held at egress");
 
   // New-generation packets queue behind the held ones
   for (int i = 0; i < 3; ++i) bench.send(random_frame(bench.rng(), options));
@@ -539,11 +809,11 @@ void test_generation(Bench& bench) {
   bench.egress_ready.hold = false;
   bench.drain();
   bench.wait_not_pending();
-  bench.check(bench.reg_read(kRegErrStatus) == 0, "ERR_STATUS set by a swap that completed");
+  bench.check(bench.reg_read(THR_REG_ERR_STATUS) == 0, "ERR_STATUS set by a swap that completed");
 
   // Refused write wrote nothing into the shadow bank
-  thr::TableWords seen = bench.read_entry(thr::kTableAddress, 0);
-  thr::TableWords want = model.table_read(thr::kTableAddress, 0);
+  thr::TableWords seen = bench.read_entry(THR_TABLE_ADDRESS, 0);
+  thr::TableWords want = model.table_read(THR_TABLE_ADDRESS, 0);
   bench.check(seen == want, "shadow address entry 0 reads " + words_text(seen) + " after a refused write, expected " +
                                 words_text(want));
 
@@ -554,10 +824,210 @@ void test_generation(Bench& bench) {
   uint64_t before = bench.ingress_packets();
   for (int i = 0; i < 40; ++i) bench.send(random_frame(bench.rng(), options));
   while (bench.ingress_packets() < before + 20) bench.tick();
-  bench.reg_write(kRegGenCtrl, 1);
+  bench.reg_write(THR_REG_GEN_CTRL, 1);
   bench.drain();
   bench.wait_not_pending();
-  bench.check(bench.reg_read(kRegGenNumber) == 3, "GEN_NUMBER not 3 after the third swap");
+  bench.check(bench.reg_read(THR_REG_GEN_NUMBER) == 3, "GEN_NUMBER not 3 after the third swap");
+}
+
+// Rule set of one rule per string, with rule IDs from first_rule
+thr::RuleSet string_rule_set(const std::vector<std::vector<uint8_t>>& strings, uint32_t first_rule) {
+  thr::RuleSet set;
+  for (size_t i = 0; i < strings.size(); ++i) {
+    thr::StringSpec string;
+    string.bytes = strings[i];
+    set.strings.push_back(string);
+    set.rules.push_back(thr::RuleSpec{first_rule + static_cast<uint32_t>(i), 0, {{static_cast<uint32_t>(i)}}});
+  }
+  set.classes.push_back(thr::ClassSpec{});
+  return set;
+}
+
+std::vector<uint8_t> random_bytes(Bench& bench, size_t count) {
+  std::vector<uint8_t> bytes(count);
+  for (auto& byte : bytes) byte = static_cast<uint8_t>(bench.draw());
+  return bytes;
+}
+
+// Strings of every class length range, drawn at random
+std::vector<std::vector<uint8_t>> draw_strings(Bench& bench) {
+  std::vector<std::vector<uint8_t>> strings;
+  for (size_t length : {2, 5, 11, 24, 64}) strings.push_back(random_bytes(bench, length));
+  return strings;
+}
+
+// Segments of a few flows whose payloads carry strings of both sets
+class FlowTraffic {
+ public:
+  FlowTraffic(Bench& bench, int flows) : bench_(bench), seq_(flows) {
+    for (auto& seq : seq_) seq = static_cast<uint32_t>(bench.draw());
+  }
+
+  Frame next(const std::vector<std::vector<uint8_t>>& strings) { return next(strings, 0, seq_.size()); }
+
+  Frame next(const std::vector<std::vector<uint8_t>>& strings, size_t first_flow, size_t flows) {
+    size_t flow = first_flow + bench_.draw() % flows;
+    std::vector<uint8_t> payload = random_bytes(bench_, 40 + bench_.draw() % 400);
+    int inserted = static_cast<int>(bench_.draw() % 3);
+    for (int i = 0; i < inserted; ++i) {
+      const std::vector<uint8_t>& string = strings[bench_.draw() % strings.size()];
+      if (string.size() > payload.size()) continue;
+      size_t at = bench_.draw() % (payload.size() - string.size() + 1);
+      std::copy(string.begin(), string.end(), payload.begin() + static_cast<std::ptrdiff_t>(at));
+    }
+    return segment(flow, payload);
+  }
+
+  Frame segment(size_t flow, const std::vector<uint8_t>& payload) {
+    uint8_t host = static_cast<uint8_t>(flow + 1);
+    Frame frame = tcp_frame({10, 9, 0, host}, {10, 9, 1, host}, static_cast<uint16_t>(2000 + flow), 443, seq_[flow],
+                            0x18, payload, 64);
+    seq_[flow] += static_cast<uint32_t>(payload.size());
+    frame.summary = "flow " + std::to_string(flow) + " segment of " + std::to_string(payload.size()) + " bytes";
+    return frame;
+  }
+
+ private:
+  Bench& bench_;
+  std::vector<uint32_t> seq_;
+};
+
+// Refused table write and swap while PENDING, with the shadow entry left as it was
+void check_refusals_while_pending(Bench& bench) {
+  uint32_t status = bench.reg_read(THR_REG_GEN_STATUS);
+  bench.check(THR_GET(status, THR_GEN_STATUS_PENDING) == 1, "GEN_STATUS.PENDING clear with old packets inside");
+  uint32_t number = bench.reg_read(THR_REG_GEN_NUMBER);
+  thr::TableWords words = random_entry(THR_TABLE_RULE, bench.rng());
+  int resp = bench.table_command(THR_TABLE_RULE, 7, THR_TABLE_CMD_WRITE, &words);
+  bench.check(resp == kSlverr, "table write while PENDING answered " + std::to_string(resp));
+  resp = bench.write_register(THR_REG_GEN_CTRL, THR_PUT(THR_GEN_CTRL_SWAP, 1));
+  bench.check(resp == kSlverr, "second swap while PENDING answered " + std::to_string(resp));
+  bench.check(bench.reg_read(THR_REG_GEN_NUMBER) == number, "refused swap changed GEN_NUMBER");
+  uint32_t errors = bench.reg_read(THR_REG_ERR_STATUS);
+  bench.check(THR_GET(errors, THR_ERR_STATUS_TABLE_CMD) == 1 && THR_GET(errors, THR_ERR_STATUS_SWAP) == 1,
+              "ERR_STATUS " + hex(errors) + " after a refused command and swap");
+  bench.check(THR_GET(bench.reg_read(THR_REG_TABLE_STATUS), THR_TABLE_STATUS_ERROR) == 1,
+              "TABLE_STATUS.ERROR clear after a refused command");
+  bench.reg_write(THR_REG_ERR_STATUS, THR_ERR_STATUS_TABLE_CMD_MASK | THR_ERR_STATUS_SWAP_MASK);
+}
+
+void check_shadow_entry(Bench& bench, uint8_t table, uint32_t index) {
+  thr::TableWords seen = bench.read_entry(table, index);
+  thr::TableWords want = bench.model().table_read(table, index);
+  bench.check(seen == want, "shadow entry " + hex(table) + "[" + std::to_string(index) + "] reads " + words_text(seen) +
+                                " after a refused write, expected " + words_text(want));
+}
+
+void test_swap_traffic(Bench& bench) {
+  std::vector<std::vector<uint8_t>> old_strings = draw_strings(bench);
+  std::vector<std::vector<uint8_t>> new_strings = draw_strings(bench);
+  std::vector<std::vector<uint8_t>> both = old_strings;
+  both.insert(both.end(), new_strings.begin(), new_strings.end());
+  thr::TableImage old_image = build_image(bench, string_rule_set(old_strings, 100));
+  thr::TableImage new_image = build_image(bench, string_rule_set(new_strings, 200));
+  bring_up(bench, old_image, true, true);
+  bench.load_tables(new_image);
+  FlowTraffic traffic(bench, 6);
+  bench.memory().config().read_latency = 60;
+  bench.memory().config().latency_jitter = 40;
+  bench.memory().config().interleave = true;
+  bench.match_ready = Readiness{70, 1, 200};
+
+  for (int round = 0; round < 3; ++round) {
+    // Old packets held at egress while new ones fill every unit behind them
+    bench.note("swap under traffic, round " + std::to_string(round));
+    uint64_t start = bench.ingress_packets();
+    bench.egress_ready = Readiness{};
+    bench.egress_ready.hold = true;
+    bench.ingress_gap_percent = 5;
+    for (int i = 0; i < 60; ++i) bench.send(traffic.next(both));
+    while (bench.ingress_packets() < start + 20) bench.tick();
+    bench.reg_write(THR_REG_GEN_CTRL, THR_PUT(THR_GEN_CTRL_SWAP, 1));
+    uint64_t at_swap = bench.ingress_packets();
+    while (bench.ingress_packets() < at_swap + 15 && !bench.ingress_idle()) bench.tick();
+    check_refusals_while_pending(bench);
+    bench.egress_ready = Readiness{70, 1, 50};
+    drain_with_progress(bench);
+    bench.wait_not_pending();
+    bench.note(std::to_string(at_swap - start) + " packets before the swap, " +
+               std::to_string(bench.ingress_packets() - at_swap) + " after, " + std::to_string(bench.totals().rules) +
+               " rules fired so far");
+    check_shadow_entry(bench, THR_TABLE_RULE, 7);
+
+    // Next shadow bank holds the other set again
+    bench.load_tables(round % 2 ? new_image : old_image);
+  }
+
+  // Swap with no traffic, then traffic under the new generation
+  bench.note("swap with no traffic");
+  bench.reg_write(THR_REG_GEN_CTRL, THR_PUT(THR_GEN_CTRL_SWAP, 1));
+  bench.wait_not_pending();
+  for (int i = 0; i < 20; ++i) bench.send(traffic.next(both));
+  drain_with_progress(bench);
+  bench.check(bench.totals().rules > 0, "no rule fired in the model, so the generations were not told apart");
+}
+
+// A string of the new generation starts in P0, spans all of a short P1 and ends in P2
+void test_swap_straddle(Bench& bench) {
+  std::vector<uint8_t> first_string = random_bytes(bench, 64);
+  std::vector<uint8_t> second_string = random_bytes(bench, 40);
+  std::vector<uint8_t> filler = random_bytes(bench, 30);
+  thr::TableImage first_image = build_image(bench, string_rule_set({filler, second_string}, 300));
+  thr::TableImage second_image = build_image(bench, string_rule_set({filler, first_string}, 400));
+  bring_up(bench, first_image, true, true);
+  FlowTraffic traffic(bench, 2);
+  uint64_t fired = 0;
+
+  struct Round {
+    const std::vector<uint8_t>* string;
+    size_t in_first;  // string bytes that end P0
+    size_t middle;    // bytes of P1
+    bool drained;     // P0 has left before the swap
+  };
+  const Round rounds[] = {
+      {&first_string, 40, 5, true},
+      {&second_string, 30, 5, false},
+      {&first_string, 58, 5, false},
+      {&second_string, 20, 1, true},
+  };
+  int index = 0;
+  for (const Round& round : rounds) {
+    const std::vector<uint8_t>& string = *round.string;
+    bench.load_tables(index % 2 ? first_image : second_image);
+    bench.note("straddle round " + std::to_string(index) + ": " + std::to_string(string.size()) + "-byte string, " +
+               std::to_string(round.in_first) + " bytes in P0, " + std::to_string(round.middle) + " in P1" +
+               (round.drained ? ", P0 drained" : ", P0 in flight"));
+    size_t flow = static_cast<size_t>(index % 2);
+
+    // Warm the flow, then P0 ending with the string's first bytes
+    bench.send(traffic.segment(flow, random_bytes(bench, 100)));
+    std::vector<uint8_t> p0 = random_bytes(bench, 150);
+    std::copy(string.begin(), string.begin() + static_cast<std::ptrdiff_t>(round.in_first),
+              p0.end() - static_cast<std::ptrdiff_t>(round.in_first));
+    bench.send(traffic.segment(flow, p0));
+    if (round.drained) {
+      bench.drain();
+    } else {
+      while (!bench.ingress_idle()) bench.tick();
+    }
+
+    // Swap, then P1 and P2
+    bench.reg_write(THR_REG_GEN_CTRL, THR_PUT(THR_GEN_CTRL_SWAP, 1));
+    size_t middle_end = round.in_first + round.middle;
+    std::vector<uint8_t> p1(string.begin() + static_cast<std::ptrdiff_t>(round.in_first),
+                            string.begin() + static_cast<std::ptrdiff_t>(middle_end));
+    std::vector<uint8_t> p2(string.begin() + static_cast<std::ptrdiff_t>(middle_end), string.end());
+    std::vector<uint8_t> rest = random_bytes(bench, 50);
+    p2.insert(p2.end(), rest.begin(), rest.end());
+    bench.send(traffic.segment(flow, p1));
+    bench.send(traffic.segment(flow, p2));
+    drain_with_progress(bench);
+    bench.wait_not_pending();
+    fired = bench.totals().rules;
+    ++index;
+  }
+  bench.note(std::to_string(fired) + " rules fired in the model");
+  bench.check(fired > 0, "the straddling strings fire no rule in the model");
 }
 
 void run_case_traffic(Bench& bench, const std::vector<Frame>& frames, bool flow) {
@@ -587,7 +1057,7 @@ void test_parser_cases(Bench& bench) {
   }
 }
 
-void random_traffic(Bench& bench, const thr::TableImage& image, int frames, bool flow, bool counters = false) {
+void random_traffic(Bench& bench, const thr::TableImage& image, int frames, bool flow) {
   bring_up(bench, image, true, flow);
   bench.ingress_gap_percent = 15;
   bench.egress_ready = Readiness{75, 1, 400};
@@ -608,7 +1078,6 @@ void random_traffic(Bench& bench, const thr::TableImage& image, int frames, bool
   }
   bench.note(std::to_string(frames) + " frames, " + std::to_string(bytes) + " bytes queued");
   drain_with_progress(bench);
-  if (counters) bench.check_counters();
   bench.note(std::to_string(bench.totals().rules) + " rules fired in " + std::to_string(bench.totals().packets) +
              " packets");
 }
@@ -623,40 +1092,58 @@ void test_random_flags(Bench& bench) {
 }
 
 void test_counters(Bench& bench) {
-  random_traffic(bench, build_image(bench, quiet_rule_set(bench.rng())), 150, false, true);
+  random_traffic(bench, build_image(bench, quiet_rule_set(bench.rng())), 150, false);
 }
 
 void test_reset_mid_traffic(Bench& bench) {
-  thr::TableImage image = build_image(bench, quiet_rule_set(bench.rng()));
+  std::vector<std::vector<uint8_t>> strings = draw_strings(bench);
+  strings.push_back(std::vector<uint8_t>(5, 'A'));
+  thr::TableImage image = build_image(bench, string_rule_set(strings, 500));
   bench.check_reset_outputs = true;
   bring_up(bench, image, true, true);
-  FrameOptions options;
-  options.max_length = 3000;
+  FlowTraffic traffic(bench, 16);
 
-  // Frames in flight with egress held, then reset inside a frame
+  // Warm half of the flows so that their segments hit
+  for (size_t flow = 0; flow < 8; ++flow) bench.send(traffic.segment(flow, random_bytes(bench, 80)));
+  drain_with_progress(bench);
+
+  // Candidates queued behind a held match stream, then context reads outstanding
   bench.note("traffic before reset");
+  bench.memory().config().read_latency = 400;
   bench.egress_ready.hold = true;
-  uint64_t sent = bench.ingress_packets();
-  uint64_t left = bench.egress_packets;
-  for (int i = 0; i < 30; ++i) bench.send(random_frame(bench.rng(), options));
-  while (bench.ingress_packets() < sent + 12) bench.tick();
-  bench.egress_ready.hold = false;
-  bench.egress_ready.percent = 50;
-  bench.run(40);
+  bench.match_ready.hold = true;
+  for (size_t flow = 0; flow < 4; ++flow) {
+    bench.send(traffic.segment(flow, std::vector<uint8_t>(600, 'A')));
+  }
+  for (int wait = 0; wait < 5000 && !bench.top().o_match_axis_tvalid; ++wait) bench.tick();
+  uint64_t reads = bench.memory().reads;
+  for (int i = 0; i < 30; ++i) bench.send(traffic.next(strings, 8, 8));
+  while (bench.memory().reads < reads + 2 && !bench.ingress_idle()) bench.tick();
+  bench.run(50);
+  uint64_t candidates = bench.read_counter(THR_CNT_CANDIDATES(0));
+  uint64_t confirmed = bench.read_counter(THR_CNT_CONFIRMED);
+  bench.check(candidates > confirmed, "no candidate waits for a verifier lane at the reset (" +
+                                          std::to_string(candidates) + " candidates, " +
+                                          std::to_string(confirmed) + " confirmed)");
+  bench.check(bench.top().o_match_axis_tvalid, "no match record held at the reset");
+  bench.check(bench.memory().reads >= reads + 2, "no context read outstanding at the reset");
   bench.check(!bench.ingress_idle(), "traffic ran out before the reset");
-  bench.note("reset with " + std::to_string(bench.ingress_packets() - sent) + " packets in and " +
-             std::to_string(bench.egress_packets - left) + " out");
+  bench.note("reset with " + std::to_string(bench.memory().reads - reads) + " context reads outstanding and " +
+             std::to_string(candidates - confirmed) + " candidates not yet confirmed");
   bench.assert_reset();
   bench.run(10);
 
   // First cycle after reset: every handshake offered at once
+  FrameOptions options;
+  options.max_length = 3000;
   Frame first = random_frame(bench.rng(), options);
   bench.send(first);
   bench.release_reset();
   bench.egress_ready = Readiness{};
   bench.match_ready = Readiness{};
-  bench.start_write(kRegCtrl, 1);
-  bench.start_read(kRegCtrl);
+  bench.memory().config() = ContextMemory::Config{};
+  bench.start_write(THR_REG_CTRL, THR_PUT(THR_CTRL_INSPECT_EN, 1));
+  bench.start_read(THR_REG_CTRL);
   bench.tick();
   ReadySnapshot ready = bench.ready_snapshot();
   const std::pair<const char*, bool> outputs[] = {
@@ -668,24 +1155,31 @@ void test_reset_mid_traffic(Bench& bench) {
   }
   while (bench.register_busy()) bench.tick();
   bench.check(bench.last_write_resp() == kOkay, "CTRL write in the first cycle after reset refused");
-  bench.check(bench.last_read_resp() == kOkay && bench.last_read_data() == 1,
+  bench.check(bench.last_read_resp() == kOkay && bench.last_read_data() == THR_PUT(THR_CTRL_INSPECT_EN, 1),
               "CTRL read in the first cycle after reset returned " + hex(bench.last_read_data()) +
-                  ", expected 0x1 since the write goes first");
-  bench.check(bench.reg_read(kRegGenStatus) == 0, "generation valid after reset");
+                  ", expected INSPECT_EN since the write goes first");
+  bench.check(bench.reg_read(THR_REG_GEN_STATUS) == 0, "generation valid after reset");
+  bench.check(bench.reg_read(THR_REG_GEN_NUMBER) == 0, "GEN_NUMBER not zero after reset");
   bench.drain();
+  bench.check(bench.totals().flags[THR_VERDICT_NOT_INSPECTED_SHIFT] == 1,
+              "model did not mark the first frame after reset NOT_INSPECTED");
 
-  // Reload, swap and run again
+  // Clear contexts, reload, swap and run again with flow tracking
   bench.note("traffic after reset");
-  bench.reg_write(kRegCtxBaseLo, static_cast<uint32_t>(kContextBase));
-  bench.reg_write(kRegCtxBaseHi, static_cast<uint32_t>(kContextBase >> 32));
+  bench.memory().clear_region();
+  bench.model().clear_contexts();
+  bench.reg_write(THR_REG_CTX_BASE_LO, static_cast<uint32_t>(kContextBase));
+  bench.reg_write(THR_REG_CTX_BASE_HI, static_cast<uint32_t>(kContextBase >> 32));
   bench.load_tables(image);
   bench.swap();
-  bench.set_ctrl(true, false);
+  bench.set_ctrl(true, true);
   bench.egress_ready.percent = 70;
+  bench.match_ready.percent = 70;
   bench.ingress_gap_percent = 10;
-  for (int i = 0; i < 40; ++i) bench.send(random_frame(bench.rng(), options));
+  for (int i = 0; i < 60; ++i) bench.send(traffic.next(strings));
   drain_with_progress(bench);
   bench.check(bench.reset_output_errors == 0, "outputs were high in reset");
+  bench.check(bench.totals().rules > 0, "no rule fired after the reset in the model");
 }
 
 // Back-to-back frames of one length with every sink ready
@@ -758,10 +1252,19 @@ void test_latency_64(Bench& bench) {
   bench.send(warm);
   bench.drain();
   bench.run(200);
+  auto candidates = [&] {
+    uint64_t total = 0;
+    for (uint32_t cls = 0; cls < THR_BLOOM_CLASSES; ++cls) total += bench.read_counter(THR_CNT_CANDIDATES(cls));
+    return total;
+  };
+  uint64_t hits = bench.read_counter(THR_CNT_CACHE_HITS);
+  uint64_t candidates_before = candidates();
   Frame measured = tcp_frame({10, 1, 2, 3}, {10, 4, 5, 6}, 4000, 80, 7010, 0x18, payload, 64);
   bench.send(measured);
   bench.drain();
   uint64_t latency = bench.last_egress_cycle - bench.last_egress_first_cycle;
+  bench.check(bench.read_counter(THR_CNT_CACHE_HITS) == hits + 1, "measured frame did not hit the cache");
+  bench.check(candidates() == candidates_before, "measured frame raised a Bloom candidate");
   bench.note("64-byte frame, first ingress beat to last egress beat: " + std::to_string(latency) + " cycles");
   bench.check(latency <= 48, "latency " + std::to_string(latency) + " cycles, target 48");
 }
@@ -799,8 +1302,11 @@ struct Test {
 const std::vector<Test>& tests() {
   static const std::vector<Test> list = {
       {"registers", test_registers, 200000},
+      {"register_header", test_register_header, 400000},
       {"table_access", test_table_access, 400000},
       {"generation", test_generation, 3000000},
+      {"swap_traffic", test_swap_traffic, 4000000},
+      {"swap_straddle", test_swap_straddle, 2000000},
       {"parser_cases", test_parser_cases, 3000000},
       {"random_flags", test_random_flags, 6000000},
       {"random_traffic", test_random_traffic, 8000000},
@@ -861,6 +1367,7 @@ int main(int argc, char** argv) {
     bench->begin_test(name, found->budget);
     try {
       found->run(*bench);
+      bench->check_counters();
       ok = bench->errors() == 0;
       if (!ok) std::printf("  %d errors\n", bench->errors());
     } catch (const TestFailure& failure) {

@@ -43,6 +43,17 @@ module thr_control
     input logic i_pkt_leave_valid,
     input logic i_pkt_leave_bank,
 
+    // Packets leaving egress, for the counters
+    input verdict_t               i_leave_verdict,
+    input logic     [COUNT_W-1:0] i_leave_bytes,
+
+    // Internal events, for the counters
+    input cand_count_t                           i_cand_count,
+    input logic        [SHORT_EVENT_COUNT_W-1:0] i_short_count,
+    input logic        [    CONFIRM_COUNT_W-1:0] i_confirmed_count,
+    input logic                                  i_cache_hit,
+    input logic                                  i_cache_miss,
+
     // Context memory errors
     input logic i_axi_read_error,
     input logic i_axi_write_error,
@@ -65,6 +76,7 @@ module thr_control
   localparam logic [REG_ADDR_W-1:0] ADDR_TABLE_CMD = 16'h0048;
   localparam logic [REG_ADDR_W-1:0] ADDR_TABLE_STATUS = 16'h004C;
   localparam logic [REG_ADDR_W-1:0] ADDR_TABLE_DATA = 16'h0080;
+  localparam logic [REG_ADDR_W-1:0] ADDR_COUNTERS = 16'h0100;
 
   // Fixed register values
   localparam logic [REG_DATA_W-1:0] ID_VALUE = 32'h5448_5231;
@@ -107,73 +119,77 @@ module thr_control
     ST_READ_RESP
   } state_e;
 
-  state_e                     state_r;
-  state_e                     state_nxt;
+  state_e                       state_r;
+  state_e                       state_nxt;
 
   // Held address and data phases
-  logic                       aw_held_r;
-  logic   [   REG_ADDR_W-1:0] aw_addr_r;
-  logic                       w_held_r;
-  logic   [   REG_DATA_W-1:0] w_data_r;
-  logic                       ar_held_r;
-  logic   [   REG_ADDR_W-1:0] ar_addr_r;
-  logic                       aw_take;
-  logic                       w_take;
-  logic                       ar_take;
-  logic                       write_start;
-  logic                       read_start;
+  logic                         aw_held_r;
+  logic   [     REG_ADDR_W-1:0] aw_addr_r;
+  logic                         w_held_r;
+  logic   [     REG_DATA_W-1:0] w_data_r;
+  logic                         ar_held_r;
+  logic   [     REG_ADDR_W-1:0] ar_addr_r;
+  logic                         aw_take;
+  logic                         w_take;
+  logic                         ar_take;
+  logic                         write_start;
+  logic                         read_start;
 
   // Responses
-  logic   [              1:0] bresp_r;
-  logic   [              1:0] bresp_nxt;
-  logic   [   REG_DATA_W-1:0] rdata_r;
-  logic   [              1:0] rresp_r;
+  logic   [                1:0] bresp_r;
+  logic   [                1:0] bresp_nxt;
+  logic   [     REG_DATA_W-1:0] rdata_r;
+  logic   [                1:0] rresp_r;
 
   // Registers
-  logic                       inspect_en_r;
-  logic                       flow_en_r;
-  logic   [CTX_BASE_LO_W-1:0] ctx_base_lo_r;
-  logic   [             31:0] ctx_base_hi_r;
-  logic   [        ERR_W-1:0] err_r;
-  logic   [        ERR_W-1:0] err_set;
-  logic   [        ERR_W-1:0] err_clear;
-  logic   [   TABLE_ID_W-1:0] table_sel_r;
-  logic   [      DEPTH_W-1:0] table_depth_r;
-  logic   [TABLE_INDEX_W-1:0] table_index_r;
-  logic                       table_error_r;
-  logic   [             31:0] table_data_r      [TABLE_WORDS];
+  logic                         inspect_en_r;
+  logic                         flow_en_r;
+  logic   [  CTX_BASE_LO_W-1:0] ctx_base_lo_r;
+  logic   [               31:0] ctx_base_hi_r;
+  logic   [          ERR_W-1:0] err_r;
+  logic   [          ERR_W-1:0] err_set;
+  logic   [          ERR_W-1:0] err_clear;
+  logic   [     TABLE_ID_W-1:0] table_sel_r;
+  logic   [        DEPTH_W-1:0] table_depth_r;
+  logic   [  TABLE_INDEX_W-1:0] table_index_r;
+  logic                         table_error_r;
+  logic   [               31:0] table_data_r       [TABLE_WORDS];
 
   // Table command
-  logic                       table_write_r;
-  logic                       table_req_valid_r;
-  logic   [    TIMEOUT_W-1:0] table_wait_r;
-  logic                       table_timeout;
-  logic                       table_done;
-  logic                       cmd_write;
-  logic                       cmd_valid;
-  logic                       cmd_go;
-  logic                       cmd_refused;
+  logic                         table_write_r;
+  logic                         table_req_valid_r;
+  logic   [      TIMEOUT_W-1:0] table_wait_r;
+  logic                         table_timeout;
+  logic                         table_done;
+  logic                         cmd_write;
+  logic                         cmd_valid;
+  logic                         cmd_go;
+  logic                         cmd_refused;
 
   // Generations
-  logic   [        GEN_W-1:0] gen_number_r;
-  logic                       gen_valid_r;
-  logic                       pending_r;
-  logic                       swap_commit_r;
-  logic                       swap_write;
-  logic                       swap_go;
-  logic                       swap_refused;
-  logic                       shadow_bank;
-  logic   [     FLIGHT_W-1:0] flight_r          [          2];
+  logic   [          GEN_W-1:0] gen_number_r;
+  logic                         gen_valid_r;
+  logic                         pending_r;
+  logic                         swap_commit_r;
+  logic                         swap_write;
+  logic                         swap_go;
+  logic                         swap_refused;
+  logic                         shadow_bank;
+  logic   [       FLIGHT_W-1:0] flight_r           [          2];
 
   // Address decode
-  logic                       write_data_hit;
-  logic   [ WORD_INDEX_W-1:0] write_data_word;
-  logic                       write_known;
-  logic                       write_error;
-  logic                       read_data_hit;
-  logic   [ WORD_INDEX_W-1:0] read_data_word;
-  logic   [   REG_DATA_W-1:0] read_value;
-  logic                       read_error;
+  logic                         write_data_hit;
+  logic   [   WORD_INDEX_W-1:0] write_data_word;
+  logic                         write_known;
+  logic                         write_error;
+  logic                         read_data_hit;
+  logic   [   WORD_INDEX_W-1:0] read_data_word;
+  logic                         read_counter_hit;
+  logic                         read_counter_high;
+  logic   [COUNTER_INDEX_W-1:0] read_counter_index;
+  logic   [     REG_DATA_W-1:0] counter_value;
+  logic   [     REG_DATA_W-1:0] read_value;
+  logic                         read_error;
 
   // Accept one phase per channel
   assign o_s_axil_awready = i_rst_n && !aw_held_r;
@@ -230,6 +246,12 @@ module thr_control
   assign read_data_hit = ar_addr_r[REG_ADDR_W-1:7] == ADDR_TABLE_DATA[REG_ADDR_W-1:7]
       && ar_addr_r[1:0] == 2'b00 && ar_addr_r[6:2] < 5'(TABLE_WORDS);
   assign read_data_word = WORD_INDEX_W'(ar_addr_r[6:2]);
+
+  // Locate counter words, low word at 0x100 + 8i and high word above it
+  assign read_counter_index = COUNTER_INDEX_W'(ar_addr_r[7:3]);
+  assign read_counter_high = ar_addr_r[2];
+  assign read_counter_hit = ar_addr_r[REG_ADDR_W-1:8] == ADDR_COUNTERS[REG_ADDR_W-1:8]
+      && ar_addr_r[1:0] == 2'b00 && 32'(ar_addr_r[7:3]) < COUNTERS;
 
   // Decode writes
   always_comb begin
@@ -313,6 +335,8 @@ module thr_control
     read_error = 1'b0;
     if (read_data_hit) begin
       read_value = table_data_r[read_data_word];
+    end else if (read_counter_hit) begin
+      read_value = counter_value;
     end else begin
       case (ar_addr_r)
         ADDR_ID: read_value = ID_VALUE;
@@ -496,6 +520,26 @@ module thr_control
 
   assign o_gen.valid  = gen_valid_r;
   assign o_gen.number = gen_number_r;
+
+  // Counters
+  thr_control_counters u_counters (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_leave_valid    (i_pkt_leave_valid),
+      .i_leave_verdict  (i_leave_verdict),
+      .i_leave_bytes    (i_leave_bytes),
+      .i_cand_count     (i_cand_count),
+      .i_short_count    (i_short_count),
+      .i_confirmed_count(i_confirmed_count),
+      .i_cache_hit      (i_cache_hit),
+      .i_cache_miss     (i_cache_miss),
+      .i_axi_read_error (i_axi_read_error),
+      .i_axi_write_error(i_axi_write_error),
+      .i_read           (read_start && read_counter_hit),
+      .i_read_high      (read_counter_high),
+      .i_read_index     (read_counter_index),
+      .o_read_data      (counter_value)
+  );
 
   // Byte strobes are ignored, every write is a full word
   logic unused_inputs;

@@ -43,6 +43,7 @@ module thr_correlator_verdict
   logic                             class_known;
   logic       [  MATCH_COUNT_W-1:0] match_count;
   logic                             match_ready;
+  logic                             match_valid;
   logic                             match_push;
   match_rec_t                       match_in;
   logic       [VERDICT_COUNT_W-1:0] verdict_count;
@@ -292,11 +293,14 @@ module thr_correlator_verdict
       .i_valid(match_push),
       .o_ready(match_ready),
       .i_data (match_in),
-      .o_valid(o_match_axis_tvalid),
+      .o_valid(match_valid),
       .i_ready(i_match_axis_tready),
       .o_data (o_match_axis_tdata),
       .o_count(match_count)
   );
+
+  // Hold the match stream quiet from the first cycle of reset
+  assign o_match_axis_tvalid = match_valid && i_rst_n;
 
   assign o_match_axis_tlast = 1'b1;
 

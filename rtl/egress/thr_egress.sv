@@ -20,6 +20,8 @@ module thr_egress
     output logic o_credit_return,
     output logic o_pkt_leave_valid,
     output logic o_pkt_leave_bank,
+    output verdict_t o_leave_verdict,
+    output logic [COUNT_W-1:0] o_leave_bytes,
 
     // Egress stream
     output logic                     o_m_axis_tvalid,
@@ -68,9 +70,8 @@ module thr_egress
   egress_word_t                       out_word;
   logic                               beat_sent;
   logic                               pkt_sent;
-  /* verilator lint_off UNUSEDSIGNAL */
   verdict_t                           sent_verdict;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic         [        COUNT_W-1:0] sent_bytes;
 
   logic         [   BEAT_COUNT_W-1:0] beats_held_r;
   logic         [   BEAT_COUNT_W-1:0] beats_held_nxt;
@@ -167,6 +168,17 @@ module thr_egress
   assign sent_verdict = out_word.user[EGRESS_USER_W-1:1];
   assign o_pkt_leave_valid = pkt_sent;
   assign o_pkt_leave_bank = sent_verdict.gen_bit;
+  assign o_leave_verdict = sent_verdict;
+
+  // Count the bytes of the beat that leaves
+  always_comb begin
+    sent_bytes = '0;
+    for (int lane = 0; lane < BEAT_BYTES; lane++) begin
+      sent_bytes = sent_bytes + COUNT_W'(out_word.keep[lane]);
+    end
+  end
+
+  assign o_leave_bytes = beat_sent ? sent_bytes : '0;
 
   // Count beats and packets from write to egress
   always_comb begin

@@ -31,6 +31,8 @@ module thr_flow
 
     output logic o_axi_read_error,
     output logic o_axi_write_error,
+    output logic o_cache_hit,
+    output logic o_cache_miss,
 
     output logic                    o_m_axi_awvalid,
     input  logic                    i_m_axi_awready,
@@ -318,7 +320,26 @@ module thr_flow
       .i_m_axi_bresp   (i_m_axi_bresp)
   );
 
-  assign o_desc_valid       = desc_valid && i_rst_n;
+  assign o_desc_valid = desc_valid && i_rst_n;
+
+  // Count lookups of context packets. A miss either reads at once or waits
+  // for a write-back of its index, and every other context packet hits.
+  logic cache_hit_r;
+  logic cache_miss_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cache_hit_r  <= 1'b0;
+      cache_miss_r <= 1'b0;
+    end else begin
+      cache_miss_r <= request_valid || wait_valid;
+      cache_hit_r  <= push_valid && push_ready && push_pkt.pkt.has_context
+          && !request_valid && !wait_valid;
+    end
+  end
+
+  assign o_cache_hit        = cache_hit_r;
+  assign o_cache_miss       = cache_miss_r;
 
   // Fixed burst shape
   assign o_m_axi_awid       = '0;

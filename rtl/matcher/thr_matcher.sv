@@ -23,12 +23,14 @@ module thr_matcher
     input  logic                         i_tail_write_ready,
     output tail_write_t                  o_tail_write,
 
-    output logic            o_short_valid,
-    input  logic            i_short_ready,
-    output short_beat_t     o_short,
-    output logic            o_cand_valid,
-    input  logic            i_cand_ready,
-    output candidate_beat_t o_cand,
+    output logic                                      o_short_valid,
+    input  logic                                      i_short_ready,
+    output short_beat_t                               o_short,
+    output logic                                      o_cand_valid,
+    input  logic                                      i_cand_ready,
+    output candidate_beat_t                           o_cand,
+    output cand_count_t                               o_cand_count,
+    output logic            [SHORT_EVENT_COUNT_W-1:0] o_short_count,
 
     input  logic                          i_table_req_valid,
     input  table_req_t                    i_table_req,
@@ -231,6 +233,44 @@ module thr_matcher
   // Merge table answers
   assign o_table_ack   = hash_ack || bloom_ack || short_ack;
   assign o_table_rdata = hash_rdata | bloom_rdata | short_rdata;
+
+  // Count candidates and short events as they leave
+  cand_count_t                           cand_count_nxt;
+  cand_count_t                           cand_count_r;
+  logic        [SHORT_EVENT_COUNT_W-1:0] short_count_nxt;
+  logic        [SHORT_EVENT_COUNT_W-1:0] short_count_r;
+
+  always_comb begin
+    cand_count_nxt = '0;
+    if (o_cand_valid && i_cand_ready && !o_cand.is_end) begin
+      for (int bloom_class = 0; bloom_class < BLOOM_CLASSES; bloom_class++) begin
+        for (int lane = 0; lane < LANES; lane++) begin
+          if (o_cand.valid[lane] && o_cand.candidates[lane].bloom_class == 2'(bloom_class)) begin
+            cand_count_nxt[bloom_class] = cand_count_nxt[bloom_class] + 1'b1;
+          end
+        end
+      end
+    end
+    short_count_nxt = '0;
+    if (o_short_valid && i_short_ready && !o_short.is_end) begin
+      for (int event_slot = 0; event_slot < SHORT_EVENTS_PER_BEAT; event_slot++) begin
+        short_count_nxt = short_count_nxt + SHORT_EVENT_COUNT_W'(o_short.valid[event_slot]);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cand_count_r  <= '0;
+      short_count_r <= '0;
+    end else begin
+      cand_count_r  <= cand_count_nxt;
+      short_count_r <= short_count_nxt;
+    end
+  end
+
+  assign o_cand_count  = cand_count_r;
+  assign o_short_count = short_count_r;
 
   // Signals read only by the assertions
   logic unused_inputs;

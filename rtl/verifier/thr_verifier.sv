@@ -7,12 +7,13 @@ module thr_verifier
     input logic i_clk,
     input logic i_rst_n,
 
-    input  logic            i_cand_valid,
-    output logic            o_cand_ready,
-    input  candidate_beat_t i_cand,
-    output logic            o_verified_valid,
-    input  logic            i_verified_ready,
-    output verified_beat_t  o_verified,
+    input  logic                                  i_cand_valid,
+    output logic                                  o_cand_ready,
+    input  candidate_beat_t                       i_cand,
+    output logic                                  o_verified_valid,
+    input  logic                                  i_verified_ready,
+    output verified_beat_t                        o_verified,
+    output logic            [CONFIRM_COUNT_W-1:0] o_confirmed_count,
 
     input  logic                          i_table_req_valid,
     input  table_req_t                    i_table_req,
@@ -240,6 +241,29 @@ module thr_verifier
 
   logic unused_inputs;
   assign unused_inputs = ^{queue_count, lane_rdata[LANES-1:1], head.candidates};
+
+  // Count confirmed strings as they leave
+  logic [CONFIRM_COUNT_W-1:0] confirmed_count_nxt;
+  logic [CONFIRM_COUNT_W-1:0] confirmed_count_r;
+
+  always_comb begin
+    confirmed_count_nxt = '0;
+    if (o_verified_valid && i_verified_ready && !o_verified.is_end) begin
+      for (int event_slot = 0; event_slot < VERIFIED_EVENTS_PER_BEAT; event_slot++) begin
+        confirmed_count_nxt = confirmed_count_nxt + CONFIRM_COUNT_W'(o_verified.valid[event_slot]);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      confirmed_count_r <= '0;
+    end else begin
+      confirmed_count_r <= confirmed_count_nxt;
+    end
+  end
+
+  assign o_confirmed_count = confirmed_count_r;
 
   // verilog_format: off
 `ifndef SYNTHESIS

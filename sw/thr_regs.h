@@ -1,0 +1,381 @@
+/* Theremin-DPI registers and tables */
+#ifndef THR_REGS_H
+#define THR_REGS_H
+
+#include <stdint.h>
+
+/* Field access, for a field F defined by F_SHIFT and F_MASK (mask in place) */
+#define THR_GET(word, field) ((uint32_t)(((uint32_t)(word) & (field##_MASK)) >> (field##_SHIFT)))
+#define THR_PUT(field, value) ((uint32_t)(((uint32_t)(value) << (field##_SHIFT)) & (field##_MASK)))
+#define THR_GET64(word, field) ((uint64_t)(((uint64_t)(word) & (field##_MASK)) >> (field##_SHIFT)))
+#define THR_PUT64(field, value) ((uint64_t)(((uint64_t)(value) << (field##_SHIFT)) & (field##_MASK)))
+
+/* Build constants */
+#ifdef THR_SMALL
+#define THR_BEAT_BYTES 16u
+#define THR_SHORT_ENTRIES 16u
+#define THR_CLASS_STRINGS 256u
+#define THR_BLOOM_HASH_W 11u
+#define THR_HDR_CLASSES 64u
+#define THR_ADDR_ENTRIES 16u
+#define THR_PORT_RANGES 16u
+#define THR_RULES 1024u
+#define THR_RULE_LIST_WORDS 2048u
+#define THR_BUCKETS 128u
+#define THR_BUCKET_W 7u
+#define THR_FLOW_INDEX_W 14u
+#define THR_LANES 2u
+#else
+#define THR_BEAT_BYTES 32u
+#define THR_SHORT_ENTRIES 64u
+#define THR_CLASS_STRINGS 1024u
+#define THR_BLOOM_HASH_W 13u
+#define THR_HDR_CLASSES 256u
+#define THR_ADDR_ENTRIES 64u
+#define THR_PORT_RANGES 64u
+#define THR_RULES 4096u
+#define THR_RULE_LIST_WORDS 8192u
+#define THR_BUCKETS 512u
+#define THR_BUCKET_W 9u
+#define THR_FLOW_INDEX_W 16u
+#define THR_LANES 4u
+#endif
+
+#define THR_BLOOM_CLASSES 3u
+#define THR_BLOOM_HASHES 4u
+#define THR_BUCKET_ENTRIES 4u
+#define THR_STRINGS (THR_BLOOM_CLASSES * THR_CLASS_STRINGS + THR_SHORT_ENTRIES)
+#define THR_CONTEXT_BYTES 128u
+
+/* String IDs, Bloom class c from THR_STRING_ID_CLASS(c) and short entry e at THR_STRING_ID_SHORT + e */
+#define THR_STRING_ID_CLASS(c) ((uint32_t)(c) * THR_CLASS_STRINGS)
+#define THR_STRING_ID_SHORT (THR_BLOOM_CLASSES * THR_CLASS_STRINGS)
+
+/* Register addresses */
+#define THR_REG_ID 0x000u
+#define THR_REG_VERSION 0x004u
+#define THR_REG_CONFIG 0x008u
+#define THR_REG_CTRL 0x010u
+#define THR_REG_CTX_BASE_LO 0x018u
+#define THR_REG_CTX_BASE_HI 0x01Cu
+#define THR_REG_GEN_CTRL 0x020u
+#define THR_REG_GEN_STATUS 0x024u
+#define THR_REG_GEN_NUMBER 0x028u
+#define THR_REG_ERR_STATUS 0x030u
+#define THR_REG_TABLE_SEL 0x040u
+#define THR_REG_TABLE_INDEX 0x044u
+#define THR_REG_TABLE_CMD 0x048u
+#define THR_REG_TABLE_STATUS 0x04Cu
+#define THR_REG_TABLE_DATA(w) (0x080u + 4u * (uint32_t)(w))
+#define THR_REG_COUNTER_LO(i) (0x100u + 8u * (uint32_t)(i))
+#define THR_REG_COUNTER_HI(i) (0x104u + 8u * (uint32_t)(i))
+
+#define THR_TABLE_WORDS 18u
+
+/* Reset and fixed values */
+#define THR_ID_VALUE 0x54485231u
+#define THR_VERSION_VALUE 0x00010000u
+
+/* VERSION */
+#define THR_VERSION_MINOR_SHIFT 0
+#define THR_VERSION_MINOR_MASK 0x0000FFFFu
+#define THR_VERSION_MAJOR_SHIFT 16
+#define THR_VERSION_MAJOR_MASK 0xFFFF0000u
+
+/* CONFIG */
+#define THR_CONFIG_BEAT_BYTES_SHIFT 0
+#define THR_CONFIG_BEAT_BYTES_MASK 0x000000FFu
+#define THR_CONFIG_LANES_SHIFT 8
+#define THR_CONFIG_LANES_MASK 0x00000F00u
+#define THR_CONFIG_SMALL_SHIFT 16
+#define THR_CONFIG_SMALL_MASK 0x00010000u
+
+/* CTRL */
+#define THR_CTRL_INSPECT_EN_SHIFT 0
+#define THR_CTRL_INSPECT_EN_MASK 0x00000001u
+#define THR_CTRL_FLOW_EN_SHIFT 1
+#define THR_CTRL_FLOW_EN_MASK 0x00000002u
+
+/* CTX_BASE_LO holds address bits 31:7 in place */
+#define THR_CTX_BASE_LO_ADDR_SHIFT 0
+#define THR_CTX_BASE_LO_ADDR_MASK 0xFFFFFF80u
+
+/* GEN_CTRL */
+#define THR_GEN_CTRL_SWAP_SHIFT 0
+#define THR_GEN_CTRL_SWAP_MASK 0x00000001u
+
+/* GEN_STATUS */
+#define THR_GEN_STATUS_PENDING_SHIFT 0
+#define THR_GEN_STATUS_PENDING_MASK 0x00000001u
+#define THR_GEN_STATUS_VALID_SHIFT 1
+#define THR_GEN_STATUS_VALID_MASK 0x00000002u
+
+/* ERR_STATUS, write one to clear */
+#define THR_ERR_STATUS_AXI_READ_SHIFT 0
+#define THR_ERR_STATUS_AXI_READ_MASK 0x00000001u
+#define THR_ERR_STATUS_AXI_WRITE_SHIFT 1
+#define THR_ERR_STATUS_AXI_WRITE_MASK 0x00000002u
+#define THR_ERR_STATUS_TABLE_CMD_SHIFT 2
+#define THR_ERR_STATUS_TABLE_CMD_MASK 0x00000004u
+#define THR_ERR_STATUS_SWAP_SHIFT 3
+#define THR_ERR_STATUS_SWAP_MASK 0x00000008u
+#define THR_ERR_STATUS_TABLE_CHAIN_SHIFT 4
+#define THR_ERR_STATUS_TABLE_CHAIN_MASK 0x00000010u
+
+/* TABLE_SEL, TABLE_INDEX, TABLE_CMD and TABLE_STATUS */
+#define THR_TABLE_SEL_TABLE_SHIFT 0
+#define THR_TABLE_SEL_TABLE_MASK 0x000000FFu
+#define THR_TABLE_INDEX_ENTRY_SHIFT 0
+#define THR_TABLE_INDEX_ENTRY_MASK 0x0000FFFFu
+#define THR_TABLE_CMD_WRITE 1u
+#define THR_TABLE_CMD_READ 2u
+#define THR_TABLE_STATUS_ERROR_SHIFT 0
+#define THR_TABLE_STATUS_ERROR_MASK 0x00000001u
+
+/* Counter indexes */
+#define THR_CNT_PACKETS 0u
+#define THR_CNT_BYTES 1u
+#define THR_CNT_RULE_PACKETS 2u
+#define THR_CNT_RULES 3u
+#define THR_CNT_CANDIDATES(c) (4u + (uint32_t)(c))
+#define THR_CNT_CONFIRMED 7u
+#define THR_CNT_SHORT_EVENTS 8u
+#define THR_CNT_CACHE_HITS 9u
+#define THR_CNT_CACHE_MISSES 10u
+#define THR_CNT_NEW_FLOW 11u
+#define THR_CNT_GAP 12u
+#define THR_CNT_RETRANSMISSION 13u
+#define THR_CNT_CONTEXT_ERROR 14u
+#define THR_CNT_UNSUPPORTED 15u
+#define THR_CNT_FRAGMENT 16u
+#define THR_CNT_LENGTH_ERROR 17u
+#define THR_CNT_TRUNCATED 18u
+#define THR_CNT_MAC_ERROR 19u
+#define THR_CNT_AXI_READ_ERRORS 20u
+#define THR_CNT_AXI_WRITE_ERRORS 21u
+#define THR_CNT_NOT_INSPECTED 22u
+#define THR_COUNTERS 23u
+
+/* Table selectors */
+#define THR_TABLE_ADDRESS 0x01u
+#define THR_TABLE_PORT_RANGE 0x02u
+#define THR_TABLE_CLASS 0x03u
+#define THR_TABLE_H3_SEED 0x10u
+#define THR_TABLE_SHORT 0x11u
+#define THR_TABLE_BLOOM(c, h) (0x20u + 4u * (uint32_t)(c) + (uint32_t)(h))
+#define THR_TABLE_DISP(c) (0x30u + (uint32_t)(c))
+#define THR_TABLE_SIG(c) (0x34u + (uint32_t)(c))
+#define THR_TABLE_LINK(c) (0x38u + (uint32_t)(c))
+#define THR_TABLE_STRING 0x40u
+#define THR_TABLE_RULE_LIST 0x41u
+#define THR_TABLE_RULE 0x42u
+
+/* Table entry counts */
+#define THR_ADDRESS_ENTRIES THR_ADDR_ENTRIES
+#define THR_PORT_RANGE_ENTRIES THR_PORT_RANGES
+#define THR_CLASS_ENTRIES THR_HDR_CLASSES
+#define THR_H3_SEED_ENTRIES 896u
+#define THR_SHORT_TABLE_ENTRIES THR_SHORT_ENTRIES
+#define THR_BLOOM_ENTRIES ((1u << THR_BLOOM_HASH_W) / 32u)
+#define THR_DISP_ENTRIES THR_BUCKETS
+#define THR_SIG_ENTRIES (THR_BUCKETS * THR_BUCKET_ENTRIES)
+#define THR_LINK_ENTRIES THR_BUCKETS
+#define THR_STRING_ENTRIES THR_STRINGS
+#define THR_RULE_LIST_ENTRIES THR_RULE_LIST_WORDS
+#define THR_RULE_ENTRIES THR_RULES
+
+/* Position bound that places no limit */
+#define THR_POS_UNLIMITED 16383u
+
+/* Address table, W0 to W3 hold value bits 31:0 up to 127:96 */
+#define THR_ADDRESS_W4_PREFIX_LEN_SHIFT 0
+#define THR_ADDRESS_W4_PREFIX_LEN_MASK 0x000000FFu
+#define THR_ADDRESS_W4_IPV6_SHIFT 8
+#define THR_ADDRESS_W4_IPV6_MASK 0x00000100u
+#define THR_ADDRESS_W4_VALID_SHIFT 31
+#define THR_ADDRESS_W4_VALID_MASK 0x80000000u
+
+/* Port range table */
+#define THR_PORT_RANGE_W0_LOW_SHIFT 0
+#define THR_PORT_RANGE_W0_LOW_MASK 0x0000FFFFu
+#define THR_PORT_RANGE_W0_HIGH_SHIFT 16
+#define THR_PORT_RANGE_W0_HIGH_MASK 0xFFFF0000u
+
+/* Class table */
+#define THR_CLASS_W0_VALID_SHIFT 0
+#define THR_CLASS_W0_VALID_MASK 0x00000001u
+#define THR_CLASS_W0_FAMILY_SHIFT 1
+#define THR_CLASS_W0_FAMILY_MASK 0x00000006u
+#define THR_CLASS_W0_PROTO_ANY_SHIFT 3
+#define THR_CLASS_W0_PROTO_ANY_MASK 0x00000008u
+#define THR_CLASS_W0_PROTO_SHIFT 8
+#define THR_CLASS_W0_PROTO_MASK 0x0000FF00u
+#define THR_CLASS_W1_SRC_ADDR_SHIFT 0
+#define THR_CLASS_W1_SRC_ADDR_MASK 0x000000FFu
+#define THR_CLASS_W1_SRC_ADDR_ANY_SHIFT 8
+#define THR_CLASS_W1_SRC_ADDR_ANY_MASK 0x00000100u
+#define THR_CLASS_W1_SRC_ADDR_INV_SHIFT 9
+#define THR_CLASS_W1_SRC_ADDR_INV_MASK 0x00000200u
+#define THR_CLASS_W1_DST_ADDR_SHIFT 16
+#define THR_CLASS_W1_DST_ADDR_MASK 0x00FF0000u
+#define THR_CLASS_W1_DST_ADDR_ANY_SHIFT 24
+#define THR_CLASS_W1_DST_ADDR_ANY_MASK 0x01000000u
+#define THR_CLASS_W1_DST_ADDR_INV_SHIFT 25
+#define THR_CLASS_W1_DST_ADDR_INV_MASK 0x02000000u
+#define THR_CLASS_W2_SRC_RANGE_SHIFT 0
+#define THR_CLASS_W2_SRC_RANGE_MASK 0x000000FFu
+#define THR_CLASS_W2_SRC_RANGE_ANY_SHIFT 8
+#define THR_CLASS_W2_SRC_RANGE_ANY_MASK 0x00000100u
+#define THR_CLASS_W2_SRC_RANGE_INV_SHIFT 9
+#define THR_CLASS_W2_SRC_RANGE_INV_MASK 0x00000200u
+#define THR_CLASS_W2_DST_RANGE_SHIFT 16
+#define THR_CLASS_W2_DST_RANGE_MASK 0x00FF0000u
+#define THR_CLASS_W2_DST_RANGE_ANY_SHIFT 24
+#define THR_CLASS_W2_DST_RANGE_ANY_MASK 0x01000000u
+#define THR_CLASS_W2_DST_RANGE_INV_SHIFT 25
+#define THR_CLASS_W2_DST_RANGE_INV_MASK 0x02000000u
+#define THR_CLASS_W3_FLAGS_VALUE_SHIFT 0
+#define THR_CLASS_W3_FLAGS_VALUE_MASK 0x000000FFu
+#define THR_CLASS_W3_FLAGS_MASK_SHIFT 8
+#define THR_CLASS_W3_FLAGS_MASK_MASK 0x0000FF00u
+
+#define THR_FAMILY_ANY 0u
+#define THR_FAMILY_IPV4 1u
+#define THR_FAMILY_IPV6 2u
+#define THR_FAMILY_IP 3u
+
+/* H3 seeds, row r of class c for hash h */
+#define THR_H3_W0_SEED_SHIFT 0
+#define THR_H3_W0_SEED_MASK ((1u << THR_BLOOM_HASH_W) - 1u)
+#define THR_H3_CLASS_BASE(c) ((c) == 0 ? 0u : (c) == 1 ? 32u : 96u)
+#define THR_H3_INDEX(c, h, r) (224u * (uint32_t)(h) + THR_H3_CLASS_BASE(c) + (uint32_t)(r))
+
+/* Short strings */
+#define THR_SHORT_W0_BYTE0_SHIFT 0
+#define THR_SHORT_W0_BYTE0_MASK 0x000000FFu
+#define THR_SHORT_W0_BYTE1_SHIFT 8
+#define THR_SHORT_W0_BYTE1_MASK 0x0000FF00u
+#define THR_SHORT_W0_BYTE2_SHIFT 16
+#define THR_SHORT_W0_BYTE2_MASK 0x00FF0000u
+#define THR_SHORT_W0_LEN_SHIFT 24
+#define THR_SHORT_W0_LEN_MASK 0x03000000u
+#define THR_SHORT_W1_LO_SHIFT 0
+#define THR_SHORT_W1_LO_MASK 0x00003FFFu
+#define THR_SHORT_W1_HI_SHIFT 16
+#define THR_SHORT_W1_HI_MASK 0x3FFF0000u
+
+/* Bloom tables, hash value v selects bit v mod 32 of word v / 32 */
+#define THR_BLOOM_WORD(v) ((uint32_t)(v) >> 5)
+#define THR_BLOOM_BIT(v) (1u << ((uint32_t)(v) & 31u))
+
+/* Displacement */
+#define THR_DISP_W0_DISP_SHIFT 0
+#define THR_DISP_W0_DISP_MASK ((1u << THR_BUCKET_W) - 1u)
+
+/* Signature store, entry bucket x 4 + slot, string byte b in word 1 + b / 4 */
+#define THR_SIG_INDEX(bucket, slot) ((uint32_t)(bucket) * THR_BUCKET_ENTRIES + (uint32_t)(slot))
+#define THR_SIG_W0_VALID_SHIFT 0
+#define THR_SIG_W0_VALID_MASK 0x00000001u
+#define THR_SIG_W0_LEN_SHIFT 1
+#define THR_SIG_W0_LEN_MASK 0x000000FEu
+#define THR_SIG_W0_STRING_ID_SHIFT 16
+#define THR_SIG_W0_STRING_ID_MASK 0x0FFF0000u
+#define THR_SIG_BYTE_WORD(b) (1u + (uint32_t)(b) / 4u)
+#define THR_SIG_BYTE_SHIFT(b) (8u * ((uint32_t)(b) % 4u))
+
+/* Bucket links */
+#define THR_LINK_W0_NEXT_SHIFT 0
+#define THR_LINK_W0_NEXT_MASK ((1u << THR_BUCKET_W) - 1u)
+#define THR_LINK_W0_VALID_SHIFT 31
+#define THR_LINK_W0_VALID_MASK 0x80000000u
+
+/* String table */
+#define THR_STRING_W0_LIST_PTR_SHIFT 0
+#define THR_STRING_W0_LIST_PTR_MASK 0x00001FFFu
+#define THR_STRING_W0_LIST_COUNT_SHIFT 16
+#define THR_STRING_W0_LIST_COUNT_MASK 0x1FFF0000u
+#define THR_STRING_W1_LO_SHIFT 0
+#define THR_STRING_W1_LO_MASK 0x00003FFFu
+#define THR_STRING_W1_HI_SHIFT 16
+#define THR_STRING_W1_HI_MASK 0x3FFF0000u
+
+/* Rule list, column i in word i / 2 at bit 16 x (i mod 2), rule ID (field x 4) + i */
+#define THR_RULE_LIST_COLUMN_WORD(i) ((uint32_t)(i) / 2u)
+#define THR_RULE_LIST_COLUMN_SHIFT(i) (16u * ((uint32_t)(i) % 2u))
+#define THR_RULE_LIST_COLUMN_MASK 0x0000FFFFu
+#define THR_COLUMN_VALID_SHIFT 0
+#define THR_COLUMN_VALID_MASK 0x0001u
+#define THR_COLUMN_SLOT_SHIFT 1
+#define THR_COLUMN_SLOT_MASK 0x0006u
+#define THR_COLUMN_RULE_SHIFT 3
+#define THR_COLUMN_RULE_MASK 0x3FF8u
+
+/* Rule table, window of slot s in word 1 + s */
+#define THR_RULE_W0_VALID_SHIFT 0
+#define THR_RULE_W0_VALID_MASK 0x00000001u
+#define THR_RULE_W0_SLOT_MASK_SHIFT 1
+#define THR_RULE_W0_SLOT_MASK_MASK 0x0000001Eu
+#define THR_RULE_W0_CLASS_SHIFT 8
+#define THR_RULE_W0_CLASS_MASK 0x0000FF00u
+#define THR_RULE_WINDOW_WORD(s) (1u + (uint32_t)(s))
+#define THR_RULE_WINDOW_LO_SHIFT 0
+#define THR_RULE_WINDOW_LO_MASK 0x00003FFFu
+#define THR_RULE_WINDOW_HI_SHIFT 16
+#define THR_RULE_WINDOW_HI_MASK 0x3FFF0000u
+
+/* Verdict, tuser[64:1] of the last egress beat */
+#define THR_VERDICT_RULE_COUNT_SHIFT 0
+#define THR_VERDICT_RULE_COUNT_MASK 0x0000000000001FFFull
+#define THR_VERDICT_RULE_ID0_SHIFT 13
+#define THR_VERDICT_RULE_ID0_MASK 0x0000000001FFE000ull
+#define THR_VERDICT_RULE_ID1_SHIFT 25
+#define THR_VERDICT_RULE_ID1_MASK 0x0000001FFE000000ull
+#define THR_VERDICT_RULE_ID2_SHIFT 37
+#define THR_VERDICT_RULE_ID2_MASK 0x0001FFE000000000ull
+#define THR_VERDICT_OVERFLOW_SHIFT 49
+#define THR_VERDICT_OVERFLOW_MASK (1ull << 49)
+#define THR_VERDICT_NOT_INSPECTED_SHIFT 50
+#define THR_VERDICT_NOT_INSPECTED_MASK (1ull << 50)
+#define THR_VERDICT_UNSUPPORTED_SHIFT 51
+#define THR_VERDICT_UNSUPPORTED_MASK (1ull << 51)
+#define THR_VERDICT_FRAGMENT_SHIFT 52
+#define THR_VERDICT_FRAGMENT_MASK (1ull << 52)
+#define THR_VERDICT_LENGTH_ERROR_SHIFT 53
+#define THR_VERDICT_LENGTH_ERROR_MASK (1ull << 53)
+#define THR_VERDICT_TRUNCATED_SHIFT 54
+#define THR_VERDICT_TRUNCATED_MASK (1ull << 54)
+#define THR_VERDICT_MAC_ERROR_SHIFT 55
+#define THR_VERDICT_MAC_ERROR_MASK (1ull << 55)
+#define THR_VERDICT_NEW_FLOW_SHIFT 56
+#define THR_VERDICT_NEW_FLOW_MASK (1ull << 56)
+#define THR_VERDICT_GAP_SHIFT 57
+#define THR_VERDICT_GAP_MASK (1ull << 57)
+#define THR_VERDICT_RETRANSMISSION_SHIFT 58
+#define THR_VERDICT_RETRANSMISSION_MASK (1ull << 58)
+#define THR_VERDICT_CONTEXT_ERROR_SHIFT 59
+#define THR_VERDICT_CONTEXT_ERROR_MASK (1ull << 59)
+#define THR_VERDICT_GEN_SHIFT 60
+#define THR_VERDICT_GEN_MASK (1ull << 60)
+
+/* Match record */
+#define THR_MATCH_PKT_NUM_SHIFT 0
+#define THR_MATCH_PKT_NUM_MASK 0x0000FFFFu
+#define THR_MATCH_RULE_ID_SHIFT 16
+#define THR_MATCH_RULE_ID_MASK 0x0FFF0000u
+
+/* Rule-list column from a rule ID and slot, and the rule ID it names */
+static inline uint32_t thr_column(uint32_t rule_id, uint32_t slot) {
+  return THR_PUT(THR_COLUMN_VALID, 1u) | THR_PUT(THR_COLUMN_SLOT, slot) |
+         THR_PUT(THR_COLUMN_RULE, rule_id >> 2);
+}
+
+static inline uint32_t thr_column_rule(uint32_t column, uint32_t position) {
+  return THR_GET(column, THR_COLUMN_RULE) * 4u + position;
+}
+
+/* Counter value from its two halves, low word read first */
+static inline uint64_t thr_counter_value(uint32_t low, uint32_t high) {
+  return ((uint64_t)high << 32) | low;
+}
+
+#endif
