@@ -70,8 +70,8 @@ First review
        generation.
      - Missed alert
      - A stale vector is rebuilt from the packet's own tables before use, then shifted.
-     - Matcher testbench test ``swaps`` (stale and trusted vectors). The top-level
-       swap between segments is not written yet.
+     - Top-level ``swap_straddle`` and the matcher testbench test ``swaps`` (stale and
+       trusted vectors).
    * - 8. A pure ACK with seq equal to next matched both the in-order row and the
        retransmission row.
      - False flag, missed alert

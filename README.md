@@ -40,9 +40,11 @@ takes 32-byte beats (108.8 Gb/s at 425 MHz) and the small build takes 16-byte be
 | Candidate queue and verifier lanes | 64-deep lane-wide queue, lanes with their own displacement tables and signature stores, four-entry buckets in chains of up to eight, merge back to dispatch order |
 | Rule correlator | Event filter on every lane's events each cycle, multi-word walker, banked scoreboard with slot windows and the class check, verdict builder and match stream |
 | Packet buffer and egress | 1,024 beats, 512 verdicts, frames released in order with the verdict on the last beat |
-| Control | AXI4-Lite registers, indirect table access, generation swap with the pending rule, sticky errors |
+| Control | AXI4-Lite registers, indirect table access, generation swap with the pending rule, sticky errors, 23 64-bit counters read as snapshots |
 
-The flow context protocol was model-checked in Murphi before its RTL was written
+Software sees the block through the C register header `sw/thr_regs.h`, which the
+top-level testbench uses for every register access. The flow context protocol was
+model-checked in Murphi before its RTL was written
 (`make model`, `doc/flow_protocol.rst`). The design review and its covering tests are
 in `doc/design_review.rst`.
 
@@ -124,9 +126,6 @@ of macros, not on deep logic.
 
 - A 64-byte frame takes 49 cycles in the large build and 53 in the small one, against
   the 48 allowed. `latency_64` is a known failure.
-- The 64-bit counters are not built. Reads of 0x100 to 0x1B4 answer SLVERR, so the
-  `registers` and `counters` tests are known failures. The register header for
-  software is not written yet.
 - The correlator falls below line rate for a short table of 64 one-byte strings on
   256-byte frames (16.2 cycles for an 8-beat frame in the large build), and it is at the
   limit for 128-byte frames with full tables (4.02 cycles for 4 beats).
@@ -141,10 +140,11 @@ of macros, not on deep logic.
 - The top-level harness can inject context read errors, but no top-level test uses it,
   and context memory is not compared with the model's image. Read and write errors
   are covered in the flow manager's own testbench.
-- Swaps under traffic, a swap between two segments of one flow (design-review finding
-  7), a swap under 512-flow traffic (finding 10), a swap at every tail start position
-  (second-review case F) and reset with candidates queued are not yet covered at the
-  top level.
+- A swap under 512-flow traffic with the held ingress cycles measured (design-review
+  finding 10) and a swap at every tail start position (second-review case F) are not
+  yet covered at the top level.
+- The carry of a counter into its high word is tested only in the control testbench,
+  because reaching 2^32 events at the top level takes too long.
 - The pipeline Murphi model runs at a reduced size. `doc/flow_protocol.rst` lists what
   it leaves out.
 - 425 MHz is not met. The verifier's signature-store address fans out from one
