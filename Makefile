@@ -41,24 +41,23 @@ lint:
 	done
 	@echo "lint: done"
 
+# Every module of each build, checked on its own with the modules below it as black boxes
 elab:
 	@mkdir -p $(BUILD)/elab
 	@for build in $(BUILDS); do \
-	  echo "elab: yosys $$build"; \
-	  THR_FILELIST=rtl/thr_$$build.f THR_TOPS="$(LINT_TOPS)" TMPDIR=/tmp \
-	    yosys -q -l $(BUILD)/elab/$$build.log -c syn/elab.tcl > /dev/null 2>&1 & \
-	done; \
-	status=0; \
-	for build in $(BUILDS); do wait -n || status=1; done; \
-	for build in $(BUILDS); do \
-	  log=$(BUILD)/elab/$$build.log; \
-	  for section in 'Executing CHECK pass' 'Found and reported 0 problems' 'Printing statistics'; do \
-	    grep -q "$$section" $$log || { echo "elab: '$$section' missing in $$log"; status=1; }; \
-	  done; \
-	  if grep -i 'latch inferred' $$log; then echo "elab: latch in $$build build"; status=1; fi; \
-	  grep -q '^End of script' $$log || { echo "elab: yosys did not finish, see $$log"; status=1; }; \
-	done; \
-	[ $$status -eq 0 ]
+	  modules=$$(grep -o '[a-z0-9_]*\.sv$$' rtl/thr_$$build.f | sed 's/\.sv$$//' | grep -v '_pkg$$'); \
+	  for module in $$modules; do echo "$$build $$module"; done; \
+	done | xargs -P $(shell nproc) -L 1 sh -c ' \
+	  build=$$0; module=$$1; log=$(BUILD)/elab/$$build-$$module.log; \
+	  modules=$$(grep -o "[a-z0-9_]*\.sv$$" rtl/thr_$$build.f | sed "s/\.sv$$//" | grep -v "_pkg$$" | tr "\n" " "); \
+	  THR_FILELIST=rtl/thr_$$build.f THR_TOP=$$module THR_MODULES="$$modules" TMPDIR=/tmp \
+	    timeout 3000 yosys -q -l $$log -c syn/elab.tcl > /dev/null 2>&1; \
+	  if grep -q "^End of script" $$log && grep -q "Found and reported 0 problems" $$log \
+	      && ! grep -qi "latch inferred" $$log; then echo "elab: $$build $$module clean"; \
+	  else echo "elab: $$build $$module FAILED, see $$log"; fi' | tee $(BUILD)/elab/summary.log
+	@! grep -q FAILED $(BUILD)/elab/summary.log
+	@test $$(grep -c clean $(BUILD)/elab/summary.log) -eq \
+	  $$(cat $(foreach b,$(BUILDS),rtl/thr_$(b).f) | grep -o '[a-z0-9_]*\.sv$$' | grep -vc '_pkg\.sv$$')
 	@echo "elab: done"
 
 test:

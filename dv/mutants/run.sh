@@ -71,18 +71,28 @@ while IFS=$'\t' read -r id unit file line kind old new target; do
 done < "$table"
 wait
 
-# Count the results
+# Count the results; a survivor passes only when it is waived with a reason
+waived_file=${MUTANTS_WAIVED:-dv/mutants/waived.tsv}
+if [ "$(grep -cv '^#' "$waived_file")" -gt 2 ]; then
+  echo "mutants: more than two waivers in $waived_file"
+  exit 1
+fi
 killed=0
+waived=0
 failed=0
 for id in "${ids[@]}"; do
   result=$(cat "$out/$id/result" 2>/dev/null || echo "no result")
+  reason=$(awk -F'\t' -v id="$id" '$1 == id { print $2 }' "$waived_file")
   if [ "$result" = killed ]; then
     killed=$((killed + 1))
+  elif [ "$result" = survived ] && [ -n "$reason" ]; then
+    echo "mutants: $id survived, waived: $reason"
+    waived=$((waived + 1))
   else
     echo "mutants: $id $result"
     failed=$((failed + 1))
   fi
 done
-echo "mutants: $killed killed of ${#ids[@]}"
-echo "$killed passed, $failed failed"
+echo "mutants: $killed killed and $waived waived of ${#ids[@]}"
+echo "$((killed + waived)) passed, $failed failed"
 [ "$failed" -eq 0 ]

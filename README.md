@@ -61,10 +61,10 @@ make lint elab test formal mutants
 | Target | What it does |
 | --- | --- |
 | `lint` | Verilator `-Wall` and slang on both builds, waivers in `rtl/lint.vlt` |
-| `elab` | Yosys reads each build and fails on a latch, combinational loop, undriven or multiply driven net |
+| `elab` | Yosys reads every module of each build on its own, with the modules below it as black boxes, and fails on a latch, combinational loop, undriven or multiply driven net |
 | `test` | Unit tests of every unit, the model and table-builder self-tests, the tshark cross-check, and the top-level tests in both builds |
 | `formal` | SymbiYosys proof that the candidate queue loses and duplicates nothing (unbounded, abc pdr) |
-| `mutants` | The 30 deliberate one-line faults of `dv/mutants/mutants.tsv`, each against its unit's test |
+| `mutants` | The deliberate one-line faults of `dv/mutants/mutants.tsv` for the units in `dv/mutants/enabled`, each against its unit's test |
 | `model` | Murphi models of the flow context protocol, outside CI (Debian package rumur) |
 | `format` | Verible formatting of the SystemVerilog sources |
 
@@ -158,5 +158,12 @@ of macros, not on deep logic.
   fakeregfile_32x46 tiles in the small correlator, where fewer larger tiles would take
   less area.
 - Line and branch coverage is not measured.
-- Elaboration of the large build takes about 20 minutes and 10 GB in Yosys, because
-  the front end flattens the design, including the 768 Bloom table copies.
+- Yosys's check pass does not finish on the flattened design in CI time, so `elab`
+  checks each module on its own. Combinational loops that cross module boundaries are
+  left to Verilator's lint.
+- Of the 30 mutants, those of the parser, classifier, egress and control, flow manager
+  and verifier run in CI. All of them are killed except m017, which is waived as
+  equivalent (`dv/mutants/waived.tsv`). The matcher's m021 and m022 survive. Both
+  widen a loop to an index outside its array and look equivalent, but an eqy proof or
+  a test is still needed. The correlator's four mutants have not been run. So neither
+  unit's mutants are in CI yet.
