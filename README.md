@@ -161,9 +161,8 @@ of macros, not on deep logic.
 - Yosys's check pass does not finish on the flattened design in CI time, so `elab`
   checks each module on its own. Combinational loops that cross module boundaries are
   left to Verilator's lint.
-- Of the 30 mutants, those of the parser, classifier, egress and control, flow manager
-  and verifier run in CI. All of them are killed except m017, which is waived as
-  equivalent (`dv/mutants/waived.tsv`). The matcher's m021 and m022 survive. Both
-  widen a loop to an index outside its array and look equivalent, but an eqy proof or
-  a test is still needed. The correlator's four mutants have not been run. So neither
-  unit's mutants are in CI yet.
+- Of the 30 mutants, the 25 of every unit but the matcher run in CI. All of them are
+  killed except m017, which is waived as equivalent (`dv/mutants/waived.tsv`). The
+  matcher's m021 and m022 survive. Both widen a loop to an index outside its array and
+  look equivalent, but an eqy proof or a test is still needed. Its m020 ran past the
+  wall-clock limit on a loaded machine. So the matcher's mutants are not in CI yet.
