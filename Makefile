@@ -16,7 +16,8 @@ LINT_TOPS := $(or $(TOP),$(filter-out %_pkg,$(basename $(notdir $(LIST_FILES))))
 
 PRIM_RTL := $(addprefix $(RTL_DIR)/,thr_pkg.sv prim/thr_ram_1p.sv prim/thr_ram_1r1w.sv \
 	prim/thr_fifo.sv prim/thr_skid.sv)
-PRIM_TB := dv/prim/thr_prim_channel.sv dv/prim/thr_prim_tb.sv
+PRIM_TB := dv/prim/thr_prim_channel.sv dv/prim/thr_prim_ram_1p_check.sv \
+	dv/prim/thr_prim_ram_1r1w_check.sv dv/prim/thr_prim_tb.sv
 MACROS := $(wildcard syn/macros/*.sv)
 SIM_FLAGS := --binary --timing --assert --x-assign unique --x-initial unique \
 	--build-jobs 2 -Wno-fatal -Wno-lint -Wno-style
@@ -60,28 +61,39 @@ elab:
 	  $$(cat $(foreach b,$(BUILDS),rtl/thr_$(b).f) | grep -o '[a-z0-9_]*\.sv$$' | grep -vc '_pkg\.sv$$')
 	@echo "elab: done"
 
+# Run TEST_JOBS targets at a time, the longest first, each printed whole when it ends
+TEST_JOBS ?= 1
+TEST_LONG := test-top test-matcher test-flow
+
 test:
-	@passed=0; failed=0; \
-	for target in $(TESTS); do \
-	  echo "test: $$target"; \
-	  if $(MAKE) --no-print-directory $$target; then passed=$$((passed + 1)); \
-	  else echo "test: $$target failed"; failed=$$((failed + 1)); fi; \
-	done; \
+	@mkdir -p $(BUILD)/test
+	@rm -f $(BUILD)/test/results
+	@printf '%s\n' $(filter $(TEST_LONG),$(TESTS)) $(filter-out $(TEST_LONG),$(TESTS)) \
+	| xargs -P $(TEST_JOBS) -I {} sh -c ' \
+	  target={}; log=$(BUILD)/test/$$target.log; start=$$(date +%s); \
+	  echo "test: $$target started"; \
+	  if $(MAKE) --no-print-directory $$target > $$log 2>&1; then result=passed; else result=failed; fi; \
+	  flock $(BUILD)/test/lock sh -c "cat $$log; \
+	    echo \"test: $$target $$result in $$(($$(date +%s) - start)) s\"; \
+	    echo $$target $$result >> $(BUILD)/test/results"'
+	@passed=$$(grep -c ' passed$$' $(BUILD)/test/results); \
+	failed=$$(($(words $(TESTS)) - passed)); \
 	echo "test: $$passed passed, $$failed failed"; \
 	[ $$failed -eq 0 ]
 
 test-prim-build:
 	@echo "test-prim: building from $(RTL_DIR)"
 	@mkdir -p $(BUILD)/prim
-	$(VERILATOR) $(SIM_FLAGS) --Mdir $(BUILD)/prim/behav --top-module thr_prim_tb \
+	$(VERILATOR) $(SIM_FLAGS) $(coverage_binary) --Mdir $(BUILD)/prim/behav --top-module thr_prim_tb \
 	  $(PRIM_RTL) $(PRIM_TB) > $(BUILD)/prim/behav.build.log
-	$(VERILATOR) $(SIM_FLAGS) --Mdir $(BUILD)/prim/asap7 --top-module thr_prim_tb +define+THR_ASAP7 \
+	$(VERILATOR) $(SIM_FLAGS) $(coverage_binary) --Mdir $(BUILD)/prim/asap7 --top-module thr_prim_tb +define+THR_ASAP7 \
 	  $(MACROS) $(PRIM_RTL) $(PRIM_TB) > $(BUILD)/prim/asap7.build.log
 
 test-prim: test-prim-build
 	@for variant in behav asap7; do \
 	  echo "test-prim: $$variant models, seed $(SEED)"; \
 	  $(BUILD)/prim/$$variant/Vthr_prim_tb +verilator+seed+$(SEED) +verilator+rand+reset+2 \
+	    $(call coverage_run,prim-$$variant) \
 	    | tee $(BUILD)/prim/$$variant.log; \
 	done
 	@awk '/^[0-9]+ passed, [0-9]+ failed$$/ { passed += $$1; failed += $$3; runs++ } \

@@ -56,6 +56,26 @@ def unpack_libs(out):
     return cells, macros
 
 
+def read_lef(name):
+    lef = Path(os.environ["FLOW_HOME"]) / f"platforms/asap7/lef/{name}.lef"
+    text = lef.read_text()
+    size = re.search(r"^\s*SIZE ([\d.]+) BY ([\d.]+) ;", text, re.M)
+    width = len(re.findall(r"^\s*PIN (?:rd_out|rdata_out)\[\d+\]$", text, re.M))
+    address = len(re.findall(r"^\s*PIN (?:addr_in|raddr_in)\[\d+\]$", text, re.M))
+    if not size or not width or not address:
+        raise ValueError(f"size or pins missing in {lef}")
+    return float(size.group(1)) * float(size.group(2)), width << address
+
+
+def macro_totals(macros):
+    area = bits = 0
+    for name, count in macros.items():
+        macro_area, macro_bits = read_lef(name)
+        area += count * macro_area
+        bits += count * macro_bits
+    return area, bits
+
+
 def run_tool(command, env, log, timeout):
     try:
         with open(log, "w") as handle:
@@ -151,10 +171,12 @@ def run_job(build, top, args, out, cells, macros):
         cell_count, macro_counts = parse_stat(job / "yosys.log")
         paths = parse_setup(job / "setup.rpt")
         setup, hold, tns = parse_summary(job / "summary.rpt")
+        macro_area, macro_bits = macro_totals(macro_counts)
     except (OSError, ValueError) as fault:
         return {"error": f"{fault} in {job}"}
     worst = min(paths, key=lambda path: path["slack"]) if paths else None
-    return {"cells": cell_count, "macros": macro_counts, "setup": setup, "hold": hold, "tns": tns,
+    return {"cells": cell_count, "macros": macro_counts, "macro_area": macro_area,
+            "macro_bits": macro_bits, "setup": setup, "hold": hold, "tns": tns,
             "paths": paths, "worst": worst}
 
 
@@ -198,21 +220,23 @@ def main():
             results[(build, top)] = future.result()
             print(f"synth: {build} {top} finished", flush=True)
 
-    rows = ["| Build | Top | Cells | Macros | Setup WNS (ps) | TNS (ps) | Hold WNS (ps) | Worst path "
-            "| Depth | Result |", "| --- | --- | ---: | --- | ---: | ---: | ---: | --- | ---: | --- |"]
+    rows = ["| Build | Top | Cells | Macros | SRAM bits | Macro area (um2) | Setup WNS (ps) | TNS (ps) "
+            "| Hold WNS (ps) | Worst path | Depth | Result |",
+            "| --- | --- | ---: | --- | ---: | ---: | ---: | ---: | ---: | --- | ---: | --- |"]
     failures = 0
     for build, top in jobs:
         result = results[(build, top)]
         passed, note = verdict(result, expected.get((build, top)))
         failures += not passed
         if "error" in result:
-            rows.append(f"| {build} | {top} | | | | | | | | failed: {note} |")
+            rows.append(f"| {build} | {top} | | | | | | | | | | failed: {note} |")
             continue
         macro_text = ", ".join(f"{count} {name}" for name, count in sorted(result["macros"].items()))
         worst = result["worst"]
         path_text = f"{worst['start']} to {worst['end']} ({worst['group']})" if worst else "none"
         depth = worst["depth"] if worst else ""
         rows.append(f"| {build} | {top} | {result['cells']} | {macro_text or 'none'} | "
+                    f"{result['macro_bits']} | {result['macro_area']:.1f} | "
                     f"{result['setup']:.1f} | {result['tns']:.1f} | {result['hold']:.1f} | {path_text} | "
                     f"{depth} | {'pass' if passed else 'failed'}: {note} |")
     table = "\n".join(rows) + "\n"

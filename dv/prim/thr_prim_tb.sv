@@ -6,10 +6,6 @@ module thr_prim_tb;
   localparam int PHASE_CYCLES = 400;
   localparam int STREAM_CYCLES = 200;
   localparam int CHANNELS = 4;
-  localparam int RAM_1P_DEPTH = 512;
-  localparam int RAM_1P_WIDTH = 72;
-  localparam int RAM_1R1W_DEPTH = 200;
-  localparam int RAM_1R1W_WIDTH = 50;
   localparam int PERCENTS[5] = '{10, 50, 75, 90, 100};
 
   logic clk = 1'b0;
@@ -73,114 +69,42 @@ module thr_prim_tb;
       .o_transfers    (transfers[3])
   );
 
-  // One-port RAM against an array model
-  localparam int RAM_1P_ADDR_W = $clog2(RAM_1P_DEPTH);
-  logic ram_1p_en;
-  logic ram_1p_write;
-  logic [RAM_1P_ADDR_W-1:0] ram_1p_addr;
-  logic [RAM_1P_WIDTH-1:0] ram_1p_wdata;
-  logic [RAM_1P_WIDTH-1:0] ram_1p_rdata;
-  logic [RAM_1P_WIDTH-1:0] ram_1p_model[RAM_1P_DEPTH];
-  bit ram_1p_known[RAM_1P_DEPTH];
-  bit ram_1p_check;
-  logic [RAM_1P_WIDTH-1:0] ram_1p_expected;
-  int ram_1p_errors = 0;
-  int ram_1p_reads = 0;
+  // RAMs against array models, in shapes that tile in one or two macro kinds
+  localparam int RAMS_1P = 4;
+  localparam int RAM_1P_DEPTH[RAMS_1P] = '{512, 1024, 1024, 64};
+  localparam int RAM_1P_WIDTH[RAMS_1P] = '{72, 532, 140, 32};
+  localparam bit RAM_1P_MACRO[RAMS_1P] = '{1'b1, 1'b1, 1'b1, 1'b1};
+  localparam int RAMS_1R1W = 4;
+  localparam int RAM_1R1W_DEPTH[RAMS_1R1W] = '{200, 1568, 32, 64};
+  localparam int RAM_1R1W_WIDTH[RAMS_1R1W] = '{50, 28, 146, 1187};
+  int ram_1p_errors[RAMS_1P];
+  int ram_1p_reads[RAMS_1P];
+  int ram_1r1w_errors[RAMS_1R1W];
+  int ram_1r1w_reads[RAMS_1R1W];
+  int ram_1r1w_collisions[RAMS_1R1W];
 
-  thr_ram_1p #(
-      .DEPTH(RAM_1P_DEPTH),
-      .WIDTH(RAM_1P_WIDTH)
-  ) u_ram_1p (
-      .i_clk  (clk),
-      .i_en   (ram_1p_en),
-      .i_write(ram_1p_write),
-      .i_addr (ram_1p_addr),
-      .i_wdata(ram_1p_wdata),
-      .o_rdata(ram_1p_rdata)
-  );
-
-  always @(posedge clk) begin
-    if (ram_1p_check) begin
-      ram_1p_reads++;
-      if (ram_1p_rdata != ram_1p_expected) begin
-        $display("ram_1p: read %h, expected %h", ram_1p_rdata, ram_1p_expected);
-        ram_1p_errors++;
-      end
-    end
-    ram_1p_check <= 1'b0;
-    if (ram_1p_en && ram_1p_write) begin
-      ram_1p_model[ram_1p_addr] <= ram_1p_wdata;
-      ram_1p_known[ram_1p_addr] <= 1'b1;
-    end else if (ram_1p_en) begin
-      ram_1p_check <= ram_1p_known[ram_1p_addr];
-      ram_1p_expected <= ram_1p_model[ram_1p_addr];
-    end
+  for (genvar ram = 0; ram < RAMS_1P; ram++) begin : g_ram_1p
+    thr_prim_ram_1p_check #(
+        .DEPTH(RAM_1P_DEPTH[ram]),
+        .WIDTH(RAM_1P_WIDTH[ram]),
+        .MACRO(RAM_1P_MACRO[ram])
+    ) u_check (
+        .i_clk   (clk),
+        .o_errors(ram_1p_errors[ram]),
+        .o_reads (ram_1p_reads[ram])
+    );
   end
 
-  always @(negedge clk) begin
-    ram_1p_en <= $urandom % 4 != 0;
-    ram_1p_write <= $urandom % 2 == 0;
-    ram_1p_addr <= RAM_1P_ADDR_W'($urandom % RAM_1P_DEPTH);
-    ram_1p_wdata <= RAM_1P_WIDTH'({$urandom, $urandom, $urandom});
-  end
-
-  // Two-port RAM, same-address collisions included
-  localparam int RAM_1R1W_ADDR_W = $clog2(RAM_1R1W_DEPTH);
-  logic ram_1r1w_write;
-  logic [RAM_1R1W_ADDR_W-1:0] ram_1r1w_waddr;
-  logic [RAM_1R1W_WIDTH-1:0] ram_1r1w_wdata;
-  logic ram_1r1w_read;
-  logic [RAM_1R1W_ADDR_W-1:0] ram_1r1w_raddr;
-  logic [RAM_1R1W_WIDTH-1:0] ram_1r1w_rdata;
-  logic [RAM_1R1W_WIDTH-1:0] ram_1r1w_model[RAM_1R1W_DEPTH];
-  bit ram_1r1w_known[RAM_1R1W_DEPTH];
-  bit ram_1r1w_check;
-  logic [RAM_1R1W_WIDTH-1:0] ram_1r1w_expected;
-  int ram_1r1w_errors = 0;
-  int ram_1r1w_reads = 0;
-  int ram_1r1w_collisions = 0;
-
-  thr_ram_1r1w #(
-      .DEPTH(RAM_1R1W_DEPTH),
-      .WIDTH(RAM_1R1W_WIDTH)
-  ) u_ram_1r1w (
-      .i_clk  (clk),
-      .i_write(ram_1r1w_write),
-      .i_waddr(ram_1r1w_waddr),
-      .i_wdata(ram_1r1w_wdata),
-      .i_read (ram_1r1w_read),
-      .i_raddr(ram_1r1w_raddr),
-      .o_rdata(ram_1r1w_rdata)
-  );
-
-  always @(posedge clk) begin
-    if (ram_1r1w_check) begin
-      ram_1r1w_reads++;
-      if (ram_1r1w_rdata != ram_1r1w_expected) begin
-        $display("ram_1r1w: read %h, expected %h", ram_1r1w_rdata, ram_1r1w_expected);
-        ram_1r1w_errors++;
-      end
-    end
-    ram_1r1w_check <= ram_1r1w_read && ram_1r1w_known[ram_1r1w_raddr];
-    ram_1r1w_expected <= ram_1r1w_model[ram_1r1w_raddr];
-    if (ram_1r1w_read && ram_1r1w_write && ram_1r1w_raddr == ram_1r1w_waddr
-        && ram_1r1w_known[ram_1r1w_raddr]) begin
-      ram_1r1w_collisions++;
-    end
-    if (ram_1r1w_write) begin
-      ram_1r1w_model[ram_1r1w_waddr] <= ram_1r1w_wdata;
-      ram_1r1w_known[ram_1r1w_waddr] <= 1'b1;
-    end
-  end
-
-  always @(negedge clk) begin
-    logic [RAM_1R1W_ADDR_W-1:0] addr;
-    addr = RAM_1R1W_ADDR_W'($urandom % RAM_1R1W_DEPTH);
-    ram_1r1w_write <= $urandom % 2 == 0;
-    ram_1r1w_waddr <= addr;
-    ram_1r1w_wdata <= RAM_1R1W_WIDTH'({$urandom, $urandom});
-    ram_1r1w_read  <= $urandom % 4 != 0;
-    ram_1r1w_raddr <= ($urandom % 4 == 0) ? addr : RAM_1R1W_ADDR_W'($urandom % RAM_1R1W_DEPTH);
+  for (genvar ram = 0; ram < RAMS_1R1W; ram++) begin : g_ram_1r1w
+    thr_prim_ram_1r1w_check #(
+        .DEPTH(RAM_1R1W_DEPTH[ram]),
+        .WIDTH(RAM_1R1W_WIDTH[ram])
+    ) u_check (
+        .i_clk       (clk),
+        .o_errors    (ram_1r1w_errors[ram]),
+        .o_reads     (ram_1r1w_reads[ram]),
+        .o_collisions(ram_1r1w_collisions[ram])
+    );
   end
 
   task automatic report(string name, bit ok);
@@ -240,11 +164,21 @@ module thr_prim_tb;
       report(names[channel], errors[channel] == 0 && transfers[channel] > CYCLES / 10);
       report({names[channel], " streaming"}, streamed[channel]);
     end
-    $display("ram_1p: %0d reads checked", ram_1p_reads);
-    report("ram_1p", ram_1p_errors == 0 && ram_1p_reads > CYCLES / 10);
-    $display("ram_1r1w: %0d reads checked, %0d same-address", ram_1r1w_reads, ram_1r1w_collisions);
-    report("ram_1r1w",
-           ram_1r1w_errors == 0 && ram_1r1w_reads > CYCLES / 10 && ram_1r1w_collisions > 100);
+    foreach (RAM_1P_DEPTH[ram]) begin
+      string name;
+      name = $sformatf("ram_1p %0dx%0d", RAM_1P_DEPTH[ram], RAM_1P_WIDTH[ram]);
+      $display("%s: %0d reads checked", name, ram_1p_reads[ram]);
+      report(name, ram_1p_errors[ram] == 0 && ram_1p_reads[ram] > CYCLES / 10);
+    end
+    foreach (RAM_1R1W_DEPTH[ram]) begin
+      string name;
+      name = $sformatf("ram_1r1w %0dx%0d", RAM_1R1W_DEPTH[ram], RAM_1R1W_WIDTH[ram]);
+      $display("%s: %0d reads checked, %0d same-address", name, ram_1r1w_reads[ram],
+               ram_1r1w_collisions[ram]);
+      report(name,
+             ram_1r1w_errors[ram] == 0 && ram_1r1w_reads[ram] > CYCLES / 10
+             && ram_1r1w_collisions[ram] > 100);
+    end
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end

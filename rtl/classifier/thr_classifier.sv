@@ -24,46 +24,41 @@ module thr_classifier
     output logic       [TABLE_DATA_W-1:0] o_table_rdata
 );
 
-  // Cycles from an accepted header record to the push of its class vector
+  // Cycles from an accepted header record to the push of its class vector.
+  // Each record takes two cycles of the compare and class steps.
   localparam int LATENCY = 4;
   localparam int FIFO_DEPTH = 64;
   localparam int FIFO_COUNT_W = $clog2(FIFO_DEPTH + 1);
   localparam int TABLE_ACK_LATENCY = 2;
 
-  // Stage one, header fields
+  // Header record, held for both compare steps
   logic accept;
+  logic header_bank_r;
+  logic header_ip_valid_r;
+  logic header_ipv6_r;
+  logic header_l4_valid_r;
+  logic header_tcp_r;
+  logic [ADDR_W-1:0] header_src_addr_r;
+  logic [ADDR_W-1:0] header_dst_addr_r;
+  logic [PROTO_W-1:0] header_protocol_r;
+  logic [PORT_W-1:0] header_src_port_r;
+  logic [PORT_W-1:0] header_dst_port_r;
+  logic [FLAGS_W-1:0] header_tcp_flags_r;
+
+  // Stage one compares the source fields, stage two the destination fields
+  // and checks the source references, stage three checks the destination
+  // references, stage four pushes the class vector
   logic s1_valid_r;
-  logic s1_bank_r;
-  logic s1_ip_valid_r;
-  logic s1_ipv6_r;
-  logic s1_l4_valid_r;
-  logic s1_tcp_r;
-  logic [ADDR_W-1:0] s1_src_addr_r;
-  logic [ADDR_W-1:0] s1_dst_addr_r;
-  logic [PROTO_W-1:0] s1_protocol_r;
-  logic [PORT_W-1:0] s1_src_port_r;
-  logic [PORT_W-1:0] s1_dst_port_r;
-  logic [FLAGS_W-1:0] s1_tcp_flags_r;
-
-  // Stage two, entry and range hits
   logic s2_valid_r;
-  logic s2_bank_r;
-  logic s2_ip_valid_r;
-  logic s2_ipv6_r;
-  logic s2_l4_valid_r;
-  logic s2_tcp_r;
-  logic [PROTO_W-1:0] s2_protocol_r;
-  logic [FLAGS_W-1:0] s2_tcp_flags_r;
-  logic [ADDR_ENTRIES-1:0] s2_src_addr_hit;
-  logic [ADDR_ENTRIES-1:0] s2_dst_addr_hit;
-  logic [PORT_RANGES-1:0] s2_src_range_hit;
-  logic [PORT_RANGES-1:0] s2_dst_range_hit;
-
-  // Stages three and four, class vector
   logic s3_valid_r;
-  logic [HDR_CLASSES-1:0] s3_class_vec;
+  logic s3_bank_r;
   logic s4_valid_r;
-  logic [HDR_CLASSES-1:0] s4_class_vec_r;
+  logic [ADDR_W-1:0] compare_addr;
+  logic [PORT_W-1:0] compare_port;
+  logic [ADDR_ENTRIES-1:0] addr_hit;
+  logic [PORT_RANGES-1:0] range_hit;
+  logic class_bank;
+  logic [HDR_CLASSES-1:0] class_vec;
 
   // Output FIFO and credits
   logic fifo_ready;
@@ -86,9 +81,8 @@ module thr_classifier
   logic [ENTRY_W-1:0] addr_rdata;
   logic [ENTRY_W-1:0] range_rdata;
   logic [ENTRY_W-1:0] class_rdata;
-  logic [ENTRY_W-1:0] rdata_nxt;
+  logic [ENTRY_W-1:0] rdata;
   logic ack_r;
-  logic [ENTRY_W-1:0] rdata_r;
 
   // Fields no classifier condition uses
   logic unused_header;
@@ -106,99 +100,93 @@ module thr_classifier
       i_table_req.data[TABLE_DATA_W-1:ENTRY_W]
   };
 
-  // Admit a record only when the FIFO has room for it and every record ahead
-  assign o_header_ready = i_rst_n && credit_r != '0;
+  // Admit a record only when the FIFO has room for it and every record ahead,
+  // and not in the cycle after another
+  assign o_header_ready = i_rst_n && credit_r != '0 && !s1_valid_r;
   assign accept = i_header_valid && o_header_ready;
 
   // Capture the header record
   always_ff @(posedge i_clk) begin
     if (accept) begin
-      s1_bank_r      <= i_header.gen[0];
-      s1_ip_valid_r  <= i_header.ip_valid;
-      s1_ipv6_r      <= i_header.ipv6;
-      s1_l4_valid_r  <= i_header.l4_valid;
-      s1_tcp_r       <= i_header.tcp;
-      s1_src_addr_r  <= i_header.src_addr;
-      s1_dst_addr_r  <= i_header.dst_addr;
-      s1_protocol_r  <= i_header.protocol;
-      s1_src_port_r  <= i_header.src_port;
-      s1_dst_port_r  <= i_header.dst_port;
-      s1_tcp_flags_r <= i_header.tcp_flags;
+      header_bank_r      <= i_header.gen[0];
+      header_ip_valid_r  <= i_header.ip_valid;
+      header_ipv6_r      <= i_header.ipv6;
+      header_l4_valid_r  <= i_header.l4_valid;
+      header_tcp_r       <= i_header.tcp;
+      header_src_addr_r  <= i_header.src_addr;
+      header_dst_addr_r  <= i_header.dst_addr;
+      header_protocol_r  <= i_header.protocol;
+      header_src_port_r  <= i_header.src_port;
+      header_dst_port_r  <= i_header.dst_port;
+      header_tcp_flags_r <= i_header.tcp_flags;
     end
   end
+
+  // Pick the source fields in stage one and the destination fields in stage two
+  assign compare_addr = s2_valid_r ? header_dst_addr_r : header_src_addr_r;
+  assign compare_port = s2_valid_r ? header_dst_port_r : header_src_port_r;
 
   // Match addresses and ports
   thr_classifier_addr u_addr (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_write      (req_valid_r && req_write_r && req_addr_r),
+      .i_read       (req_valid_r && !req_write_r && req_addr_r),
       .i_table_bank (req_bank_r),
       .i_table_index(req_index_r[ADDR_ID_W-1:0]),
       .i_table_data (req_data_r),
       .o_table_rdata(addr_rdata),
-      .i_bank       (s1_bank_r),
-      .i_ip_valid   (s1_ip_valid_r),
-      .i_ipv6       (s1_ipv6_r),
-      .i_src_addr   (s1_src_addr_r),
-      .i_dst_addr   (s1_dst_addr_r),
-      .o_src_hit    (s2_src_addr_hit),
-      .o_dst_hit    (s2_dst_addr_hit)
+      .i_bank       (header_bank_r),
+      .i_ip_valid   (header_ip_valid_r),
+      .i_ipv6       (header_ipv6_r),
+      .i_addr       (compare_addr),
+      .o_hit        (addr_hit)
   );
 
   thr_classifier_range u_range (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_write      (req_valid_r && req_write_r && req_range_r),
+      .i_read       (req_valid_r && !req_write_r && req_range_r),
       .i_table_bank (req_bank_r),
       .i_table_index(req_index_r[RANGE_ID_W-1:0]),
       .i_table_data (req_data_r),
       .o_table_rdata(range_rdata),
-      .i_bank       (s1_bank_r),
-      .i_l4_valid   (s1_l4_valid_r),
-      .i_src_port   (s1_src_port_r),
-      .i_dst_port   (s1_dst_port_r),
-      .o_src_hit    (s2_src_range_hit),
-      .o_dst_hit    (s2_dst_range_hit)
+      .i_bank       (header_bank_r),
+      .i_l4_valid   (header_l4_valid_r),
+      .i_port       (compare_port),
+      .o_hit        (range_hit)
   );
 
-  // Carry the fields the class conditions need
+  // Keep the bank for the destination step, when the record may be replaced
   always_ff @(posedge i_clk) begin
-    s2_bank_r      <= s1_bank_r;
-    s2_ip_valid_r  <= s1_ip_valid_r;
-    s2_ipv6_r      <= s1_ipv6_r;
-    s2_l4_valid_r  <= s1_l4_valid_r;
-    s2_tcp_r       <= s1_tcp_r;
-    s2_protocol_r  <= s1_protocol_r;
-    s2_tcp_flags_r <= s1_tcp_flags_r;
+    s3_bank_r <= header_bank_r;
   end
+
+  assign class_bank = s3_valid_r ? s3_bank_r : header_bank_r;
 
   // Form the classes
   thr_classifier_class u_class (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_write        (req_valid_r && req_write_r && req_class_r),
-      .i_table_bank   (req_bank_r),
-      .i_table_index  (req_index_r),
-      .i_table_data   (req_data_r),
-      .o_table_rdata  (class_rdata),
-      .i_bank         (s2_bank_r),
-      .i_ip_valid     (s2_ip_valid_r),
-      .i_ipv6         (s2_ipv6_r),
-      .i_l4_valid     (s2_l4_valid_r),
-      .i_tcp          (s2_tcp_r),
-      .i_protocol     (s2_protocol_r),
-      .i_tcp_flags    (s2_tcp_flags_r),
-      .i_src_addr_hit (s2_src_addr_hit),
-      .i_dst_addr_hit (s2_dst_addr_hit),
-      .i_src_range_hit(s2_src_range_hit),
-      .i_dst_range_hit(s2_dst_range_hit),
-      .o_class_vec    (s3_class_vec)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_write      (req_valid_r && req_write_r && req_class_r),
+      .i_read       (req_valid_r && !req_write_r && req_class_r),
+      .i_table_bank (req_bank_r),
+      .i_table_index(req_index_r),
+      .i_table_data (req_data_r),
+      .o_table_rdata(class_rdata),
+      .i_bank       (class_bank),
+      .i_dst_step   (s3_valid_r),
+      .i_ip_valid   (header_ip_valid_r),
+      .i_ipv6       (header_ipv6_r),
+      .i_l4_valid   (header_l4_valid_r),
+      .i_tcp        (header_tcp_r),
+      .i_protocol   (header_protocol_r),
+      .i_tcp_flags  (header_tcp_flags_r),
+      .i_addr_hit   (addr_hit),
+      .i_range_hit  (range_hit),
+      .o_class_vec  (class_vec)
   );
-
-  // Register the vector so the FIFO write data leaves flops
-  always_ff @(posedge i_clk) begin
-    s4_class_vec_r <= s3_class_vec;
-  end
 
   // Advance the stage valids
   always_ff @(posedge i_clk) begin
@@ -224,7 +212,7 @@ module thr_classifier
       .i_rst_n(i_rst_n),
       .i_valid(s4_valid_r),
       .o_ready(fifo_ready),
-      .i_data (s4_class_vec_r),
+      .i_data (class_vec),
       .o_valid(fifo_valid),
       .i_ready(i_class_ready),
       .o_data (o_class_vec),
@@ -276,33 +264,32 @@ module thr_classifier
     end
   end
 
-  // Select the read data
+  // Acknowledge a cycle after the access
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ack_r <= 1'b0;
+    end else begin
+      ack_r <= req_valid_r;
+    end
+  end
+
+  // Select the read data from the table copies. The request fields hold until
+  // the ack because the next request comes after it.
   always_comb begin
-    rdata_nxt = '0;
-    if (req_valid_r && !req_write_r) begin
+    rdata = '0;
+    if (ack_r && !req_write_r) begin
       if (req_addr_r) begin
-        rdata_nxt = addr_rdata;
+        rdata = addr_rdata;
       end else if (req_range_r) begin
-        rdata_nxt = range_rdata;
+        rdata = range_rdata;
       end else begin
-        rdata_nxt = class_rdata;
+        rdata = class_rdata;
       end
     end
   end
 
-  // Acknowledge a cycle after the access
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      ack_r   <= 1'b0;
-      rdata_r <= '0;
-    end else begin
-      ack_r   <= req_valid_r;
-      rdata_r <= rdata_nxt;
-    end
-  end
-
   assign o_table_ack   = i_rst_n && ack_r;
-  assign o_table_rdata = i_rst_n ? TABLE_DATA_W'(rdata_r) : '0;
+  assign o_table_rdata = i_rst_n ? TABLE_DATA_W'(rdata) : '0;
 
 `ifndef SYNTHESIS
   logic [FIFO_COUNT_W:0] in_flight;
@@ -332,6 +319,15 @@ module thr_classifier
 
   a_latency :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) accept |-> ##LATENCY s4_valid_r);
+
+  a_accept_spacing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) accept |=> !accept);
+
+  a_steps_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(s2_valid_r && s3_valid_r));
+
+  a_request_spacing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) req_owned |=> !req_owned);
 
   a_ack_after_request :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_table_ack |-> $past(

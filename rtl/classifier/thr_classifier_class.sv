@@ -9,32 +9,37 @@ module thr_classifier_class
 
     // Table access
     input  logic                  i_write,
+    input  logic                  i_read,
     input  logic                  i_table_bank,
     input  logic [CLASS_ID_W-1:0] i_table_index,
     input  logic [   ENTRY_W-1:0] i_table_data,
     output logic [   ENTRY_W-1:0] o_table_rdata,
 
-    // Header fields and hits, stage two
+    // Header fields and the hits of its source, then of its destination
     input logic                    i_bank,
+    input logic                    i_dst_step,
     input logic                    i_ip_valid,
     input logic                    i_ipv6,
     input logic                    i_l4_valid,
     input logic                    i_tcp,
     input logic [     PROTO_W-1:0] i_protocol,
     input logic [     FLAGS_W-1:0] i_tcp_flags,
-    input logic [ADDR_ENTRIES-1:0] i_src_addr_hit,
-    input logic [ADDR_ENTRIES-1:0] i_dst_addr_hit,
-    input logic [ PORT_RANGES-1:0] i_src_range_hit,
-    input logic [ PORT_RANGES-1:0] i_dst_range_hit,
+    input logic [ADDR_ENTRIES-1:0] i_addr_hit,
+    input logic [ PORT_RANGES-1:0] i_range_hit,
 
-    // Class vector, stage three
+    // Class vector, a cycle after the destination step
     output logic [HDR_CLASSES-1:0] o_class_vec
 );
 
   localparam int BANKS = 2;
+  localparam int COPY_DEPTH = BANKS * HDR_CLASSES;
 
   class_entry_t entry_r[BANKS][HDR_CLASSES];
-  logic [HDR_CLASSES-1:0] class_vec_nxt;
+  class_entry_t write_entry;
+  class_entry_t copy_rdata;
+  logic [HDR_CLASSES-1:0] header_ok;
+  logic [HDR_CLASSES-1:0] reference_ok;
+  logic [HDR_CLASSES-1:0] source_ok_r;
   logic [HDR_CLASSES-1:0] class_vec_r;
 
   // Write one entry
@@ -44,19 +49,36 @@ module thr_classifier_class
     end
   end
 
-  assign o_table_rdata = class_pack(entry_r[i_table_bank][i_table_index]);
+  // Keep a copy in RAM for reads
+  assign write_entry = class_unpack(i_table_data);
 
-  // Form every class from its entry
+  thr_ram_1p #(
+      .DEPTH(COPY_DEPTH),
+      .WIDTH($bits(class_entry_t)),
+      .MACRO(1'b1)
+  ) u_copy (
+      .i_clk  (i_clk),
+      .i_en   (i_write || i_read),
+      .i_write(i_write),
+      .i_addr ({i_table_bank, i_table_index}),
+      .i_wdata(write_entry),
+      .o_rdata(copy_rdata)
+  );
+
+  assign o_table_rdata = class_pack(copy_rdata);
+
+  // Check every class. The four references share one selection per class,
+  // source entry and range in the first step and destination in the second.
   always_comb begin
     for (int class_index = 0; class_index < HDR_CLASSES; class_index++) begin
       class_entry_t current;
+      addr_ref_t addr_ref;
+      range_ref_t range_ref;
       logic family_ok;
       logic proto_ok;
-      logic src_addr_ok;
-      logic dst_addr_ok;
-      logic src_range_ok;
-      logic dst_range_ok;
       logic flags_ok;
+      logic addr_ok;
+      logic range_ok;
       current = entry_r[i_bank][class_index];
 
       unique case (current.family)
@@ -68,25 +90,23 @@ module thr_classifier_class
 
       proto_ok = current.proto_any || (i_ip_valid && i_protocol == current.proto);
 
-      src_addr_ok = current.src_addr.any
-          || (i_src_addr_hit[current.src_addr.index] ^ current.src_addr.invert);
-      dst_addr_ok = current.dst_addr.any
-          || (i_dst_addr_hit[current.dst_addr.index] ^ current.dst_addr.invert);
-      src_range_ok = current.src_range.any
-          || (i_src_range_hit[current.src_range.index] ^ current.src_range.invert);
-      dst_range_ok = current.dst_range.any
-          || (i_dst_range_hit[current.dst_range.index] ^ current.dst_range.invert);
-
       flags_ok = current.flags_mask == '0
           || (i_l4_valid && i_tcp && (i_tcp_flags & current.flags_mask) == current.flags_value);
 
-      class_vec_nxt[class_index] = current.valid && family_ok && proto_ok && src_addr_ok
-          && dst_addr_ok && src_range_ok && dst_range_ok && flags_ok;
+      header_ok[class_index] = current.valid && family_ok && proto_ok && flags_ok;
+
+      addr_ref = i_dst_step ? current.dst_addr : current.src_addr;
+      range_ref = i_dst_step ? current.dst_range : current.src_range;
+      addr_ok = addr_ref.any || (i_addr_hit[addr_ref.index] ^ addr_ref.invert);
+      range_ok = range_ref.any || (i_range_hit[range_ref.index] ^ range_ref.invert);
+      reference_ok[class_index] = addr_ok && range_ok;
     end
   end
 
+  // Combine the two steps
   always_ff @(posedge i_clk) begin
-    class_vec_r <= class_vec_nxt;
+    source_ok_r <= header_ok & reference_ok;
+    class_vec_r <= source_ok_r & reference_ok;
   end
 
   assign o_class_vec = class_vec_r;
@@ -103,8 +123,11 @@ module thr_classifier_class
 
   a_class_needs_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (class_vec_r & ~$past(
-      entry_valid
+      entry_valid, 2
   )) == '0);
+
+  a_access_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_write && i_read));
 `endif
 
 endmodule
