@@ -2,8 +2,24 @@
 
 package thr_pkg;
 
-  // Build selection
-`ifdef THR_SMALL
+  // Build selection. THR_FORMAL shrinks the small build for the proofs.
+`ifdef THR_FORMAL
+  localparam bit SMALL_BUILD = 1'b1;
+  localparam int BEAT_BYTES = 16;
+  localparam int SHORT_ENTRIES = 16;
+  localparam int CLASS_STRINGS = 256;
+  localparam int BLOOM_HASH_W = 11;
+  localparam int HDR_CLASSES = 64;
+  localparam int ADDR_ENTRIES = 16;
+  localparam int PORT_RANGES = 16;
+  localparam int RULES = 1024;
+  localparam int RULE_LIST_WORDS = 2048;
+  localparam int FLOW_INDEX_W = 3;
+  localparam int CACHE_ENTRIES = 4;
+  localparam int READ_SLOTS = 2;
+  localparam int LANES = 2;
+  localparam int BUCKETS = 64;
+`elsif THR_SMALL
   localparam bit SMALL_BUILD = 1'b1;
   localparam int BEAT_BYTES = 16;
   localparam int SHORT_ENTRIES = 16;
@@ -18,7 +34,7 @@ package thr_pkg;
   localparam int CACHE_ENTRIES = 128;
   localparam int READ_SLOTS = 32;
   localparam int LANES = 2;
-  localparam int BUCKETS = 128;
+  localparam int BUCKETS = 64;
 `else
   localparam bit SMALL_BUILD = 1'b0;
   localparam int BEAT_BYTES = 32;
@@ -34,7 +50,7 @@ package thr_pkg;
   localparam int CACHE_ENTRIES = 512;
   localparam int READ_SLOTS = 64;
   localparam int LANES = 4;
-  localparam int BUCKETS = 512;
+  localparam int BUCKETS = 256;
 `endif
 
   // Stream geometry
@@ -45,11 +61,17 @@ package thr_pkg;
   localparam int EGRESS_USER_W = 65;
 
   // Packet bookkeeping
+`ifdef THR_FORMAL
+  localparam int PKTS_IN_FLIGHT = 2;
+  localparam int PKT_BUF_BEATS = 4;
+  localparam int EGRESS_PKTS = 2;
+`else
   localparam int PKTS_IN_FLIGHT = 64;
-  localparam int CREDIT_W = $clog2(PKTS_IN_FLIGHT + 1);
   localparam int PKT_BUF_BEATS = 1024;
-  localparam int PKT_BUF_ADDR_W = $clog2(PKT_BUF_BEATS);
   localparam int EGRESS_PKTS = 512;
+`endif
+  localparam int CREDIT_W = $clog2(PKTS_IN_FLIGHT + 1);
+  localparam int PKT_BUF_ADDR_W = $clog2(PKT_BUF_BEATS);
   localparam int PAYLOAD_Q_BEATS = 256;
   localparam int PKT_NUM_W = 16;
   localparam int GEN_W = 32;
@@ -77,7 +99,7 @@ package thr_pkg;
   localparam int SHORT_ID_BASE = BLOOM_CLASSES * CLASS_STRINGS;
   localparam int HIT_VEC_W = 58;
   localparam int BUCKET_W = $clog2(BUCKETS);
-  localparam int BUCKET_ENTRIES = 4;
+  localparam int BUCKET_ENTRIES = 5;
   localparam int DISP_ENTRIES = BUCKETS;
 
   // Rules and classes
@@ -112,7 +134,8 @@ package thr_pkg;
 
   // Event streams
   localparam int SHORT_EVENTS_PER_BEAT = 4;
-  localparam int VERIFIED_EVENTS_PER_BEAT = BUCKET_ENTRIES * LANES;
+  localparam int LANE_EVENTS = 4;
+  localparam int VERIFIED_EVENTS_PER_BEAT = LANE_EVENTS * LANES;
 
   // Counters
   localparam int COUNTERS = 23;

@@ -21,8 +21,8 @@
 #define THR_PORT_RANGES 16u
 #define THR_RULES 1024u
 #define THR_RULE_LIST_WORDS 2048u
-#define THR_BUCKETS 128u
-#define THR_BUCKET_W 7u
+#define THR_BUCKETS 64u
+#define THR_BUCKET_W 6u
 #define THR_FLOW_INDEX_W 14u
 #define THR_LANES 2u
 #else
@@ -35,15 +35,15 @@
 #define THR_PORT_RANGES 64u
 #define THR_RULES 4096u
 #define THR_RULE_LIST_WORDS 8192u
-#define THR_BUCKETS 512u
-#define THR_BUCKET_W 9u
+#define THR_BUCKETS 256u
+#define THR_BUCKET_W 8u
 #define THR_FLOW_INDEX_W 16u
 #define THR_LANES 4u
 #endif
 
 #define THR_BLOOM_CLASSES 3u
 #define THR_BLOOM_HASHES 4u
-#define THR_BUCKET_ENTRIES 4u
+#define THR_BUCKET_ENTRIES 5u
 #define THR_STRINGS (THR_BLOOM_CLASSES * THR_CLASS_STRINGS + THR_SHORT_ENTRIES)
 #define THR_CONTEXT_BYTES 128u
 
@@ -272,7 +272,7 @@
 #define THR_DISP_W0_DISP_SHIFT 0
 #define THR_DISP_W0_DISP_MASK ((1u << THR_BUCKET_W) - 1u)
 
-/* Signature store, entry bucket x 4 + slot, string byte b in word 1 + b / 4 */
+/* Signature store, entry bucket x 5 + slot, string byte b in word 1 + b / 4 */
 #define THR_SIG_INDEX(bucket, slot) ((uint32_t)(bucket) * THR_BUCKET_ENTRIES + (uint32_t)(slot))
 #define THR_SIG_W0_VALID_SHIFT 0
 #define THR_SIG_W0_VALID_MASK 0x00000001u

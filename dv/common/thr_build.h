@@ -25,13 +25,13 @@ struct Build {
   int strings() const { return 3 * class_strings + short_entries; }
   int short_id_base() const { return 3 * class_strings; }
   int bloom_words() const { return (1 << bloom_hash_w) / 32; }
-  int bucket_w() const { return small ? 7 : 9; }
+  int bucket_w() const { return small ? 6 : 8; }
 
   static Build large() {
-    return Build{false, 32, 64, 1024, 13, 256, 64, 64, 4096, 8192, 16, 512, 64, 4, 512};
+    return Build{false, 32, 64, 1024, 13, 256, 64, 64, 4096, 8192, 16, 512, 64, 4, 256};
   }
   static Build small_build() {
-    return Build{true, 16, 16, 256, 11, 64, 16, 16, 1024, 2048, 14, 128, 32, 2, 128};
+    return Build{true, 16, 16, 256, 11, 64, 16, 16, 1024, 2048, 14, 128, 32, 2, 64};
   }
 };
 

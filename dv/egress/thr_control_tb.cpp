@@ -77,7 +77,7 @@ int spec_depth(int table) {
   if (table == 0x11) return kBuild.short_entries;
   if (table >= 0x20 && table <= 0x2B) return kBuild.bloom_words();
   if (table >= 0x30 && table <= 0x32) return kBuild.buckets;
-  if (table >= 0x34 && table <= 0x36) return kBuild.buckets * 4;
+  if (table >= 0x34 && table <= 0x36) return kBuild.buckets * 5;
   if (table >= 0x38 && table <= 0x3A) return kBuild.buckets;
   if (table == 0x40) return kBuild.strings();
   if (table == 0x41) return kBuild.rule_list_words;

@@ -7,6 +7,7 @@ namespace thr {
 
 namespace {
 
+constexpr uint32_t kBucketEntries = 5;
 constexpr int kSignatureBytesKept[3] = {7, 15, 64};
 constexpr int kBloomWindow[3] = {4, 8, 16};
 constexpr int kBloomMinLength[3] = {4, 8, 16};
@@ -77,7 +78,7 @@ bool table_shape(const Build& build, uint8_t table, uint32_t& entries, TableWord
     return true;
   }
   if (table >= kTableSigBase && table < kTableSigBase + 3) {
-    entries = 4 * build.buckets;
+    entries = kBucketEntries * build.buckets;
     mask[0] = 1u | (0x7Fu << 1) | (low_mask(index_bits(build.strings())) << 16);
     int kept = kSignatureBytesKept[table - kTableSigBase];
     for (int byte = 0; byte < kept; ++byte) mask[1 + byte / 4] |= 0xFFu << (8 * (byte % 4));
@@ -580,8 +581,8 @@ std::vector<uint32_t> Model::State::chain(const TableBank& bank, int cls,
 
     // Follow only when a valid entry here shares the window
     bool shares = false;
-    for (uint32_t slot = 0; slot < 4 && !shares; ++slot) {
-      TableWords entry = bank.read(uint8_t(kTableSigBase + cls), bucket * 4 + slot);
+    for (uint32_t slot = 0; slot < kBucketEntries && !shares; ++slot) {
+      TableWords entry = bank.read(uint8_t(kTableSigBase + cls), bucket * kBucketEntries + slot);
       if (!(entry[0] & 1)) continue;
       bool equal = true;
       for (int byte = 0; byte < width && equal; ++byte)
@@ -619,7 +620,7 @@ void Model::State::derive(int bank_index) {
 
   // Signature entries that a candidate can reach
   for (int cls = 0; cls < 3; ++cls) {
-    for (int entry = 0; entry < 4 * build.buckets; ++entry) {
+    for (int entry = 0; entry < int(kBucketEntries) * build.buckets; ++entry) {
       TableWords words = bank.read(uint8_t(kTableSigBase + cls), uint32_t(entry));
       if (!(words[0] & 1)) continue;
       int length = int((words[0] >> 1) & 0x7F);
@@ -630,7 +631,7 @@ void Model::State::derive(int bank_index) {
         loaded.bytes.push_back(uint8_t(words[1 + byte / 4] >> (8 * (byte % 4))));
       if (!bloom_hit(bank, cls, loaded.bytes.data())) continue;
       auto visited = chain(bank, cls, loaded.bytes.data());
-      if (std::find(visited.begin(), visited.end(), uint32_t(entry / 4)) == visited.end())
+      if (std::find(visited.begin(), visited.end(), uint32_t(entry) / kBucketEntries) == visited.end())
         continue;
       TableWords bounds = bank.read(kTableString, loaded.id);
       loaded.lo = bounds[1] & 0x3FFF;

@@ -416,7 +416,7 @@ void test_tables() {
   CHECK(bank.valid_index(kTableAddress, 63) && !bank.valid_index(kTableAddress, 64));
   CHECK(bank.valid_index(kTableH3Seed, 895) && !bank.valid_index(kTableH3Seed, 896));
   CHECK(bank.valid_index(0x2B, 255) && !bank.valid_index(0x2C, 0));
-  CHECK(bank.valid_index(0x36, 2047) && !bank.valid_index(0x37, 0));
+  CHECK(bank.valid_index(0x36, 1279) && !bank.valid_index(0x36, 1280) && !bank.valid_index(0x37, 0));
   CHECK(bank.valid_index(kTableString, 3135) && !bank.valid_index(kTableString, 3136));
   CHECK(!bank.valid_index(0x04, 0) && !bank.valid_index(0x12, 0));
 
@@ -756,7 +756,7 @@ void test_chain() {
   // Ten strings share the prefix "AAAA", so nine links chain buckets 0 to 9
   for (uint32_t i = 0; i < 10; ++i) {
     std::string text = "AAAA" + std::string(1, char('0' + i));
-    add_signature(model, 0, i * 4, i, text);
+    add_signature(model, 0, i * 5, i, text);
     add_string(model, i, 0, 0, 0, 16383);
     model.table_write(kTableLinkBase + 0, i, words({(i + 1) | (1u << 31)}));
   }
@@ -788,9 +788,9 @@ void test_hashes() {
   // Bloom bit 103 (word 3 bit 7) of hash 3 is set later; first bucket (100 ^ 7) = 99
   model.table_write(0x30, 101, words({7}));
   const std::string four("\x01\x00\x00\x00Q", 5);
-  add_signature(model, 0, 99 * 4 + 2, 17, four);
+  add_signature(model, 0, 99 * 5 + 2, 17, four);
   add_string(model, 17, 0, 0, 0, 16383);
-  add_signature(model, 0, 100 * 4, 18, std::string("\x01\x00\x00\x00R", 5));
+  add_signature(model, 0, 100 * 5, 18, std::string("\x01\x00\x00\x00R", 5));
   add_string(model, 18, 0, 0, 0, 16383);
 
   // Class 1 window 00 02 00.. sets input bit 9: seed rows 32 + 9 + 224h hold 2000 + h
@@ -798,9 +798,9 @@ void test_hashes() {
     model.table_write(kTableH3Seed, 41 + 224 * hash, words({2000 + hash}));
     model.table_write(uint8_t(0x24 + hash), 62, words({0xFu << 16}));
   }
-  // 2001 mod 512 = 465 has displacement 0, so the first bucket is 2000 mod 512 = 464
+  // 2001 mod 256 = 209 has displacement 0, so the first bucket is 2000 mod 256 = 208
   const std::string eight("\x00\x02\x00\x00\x00\x00\x00\x00!", 9);
-  add_signature(model, 1, 464 * 4, 1030, eight);
+  add_signature(model, 1, 208 * 5, 1030, eight);
   add_string(model, 1030, 0, 0, 0, 16383);
   model.swap();
 
@@ -822,9 +822,9 @@ void test_hashes() {
     model.table_write(uint8_t(0x24 + hash), 62, words({0xFu << 16}));
   }
   model.table_write(0x30, 101, words({7}));
-  add_signature(model, 0, 99 * 4 + 2, 17, four);
-  add_signature(model, 0, 100 * 4, 18, std::string("\x01\x00\x00\x00R", 5));
-  add_signature(model, 1, 464 * 4, 1030, eight);
+  add_signature(model, 0, 99 * 5 + 2, 17, four);
+  add_signature(model, 0, 100 * 5, 18, std::string("\x01\x00\x00\x00R", 5));
+  add_signature(model, 1, 208 * 5, 1030, eight);
   add_string(model, 17, 0, 0, 0, 16383);
   add_string(model, 18, 0, 0, 0, 16383);
   add_string(model, 1030, 0, 0, 0, 16383);

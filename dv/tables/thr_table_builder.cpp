@@ -18,7 +18,7 @@ constexpr int kHashes = 4;
 constexpr int kWindow[kBloomClasses] = {4, 8, 16};
 constexpr int kSeedBase[kBloomClasses] = {0, 32, 96};
 constexpr int kSeedsPerHash = 224;
-constexpr int kBucketEntries = 4;
+constexpr int kBucketEntries = 5;
 constexpr int kChainBuckets = 8;
 constexpr int kSeedDraws = 64;
 constexpr uint32_t kNoLimit = 16383;
@@ -67,10 +67,11 @@ class Placer {
 
   bool place(std::vector<PrefixGroup>& groups, ClassLayout& layout) {
     layout.disp.assign(buckets_, 0);
-    layout.slots.assign(buckets_, {-1, -1, -1, -1});
+    layout.slots.assign(buckets_, {-1, -1, -1, -1, -1});
     layout.link.assign(buckets_, -1);
     used_.assign(buckets_, 0);
     exclusive_.assign(buckets_, false);
+    eighth_.assign(buckets_, false);
 
     // Gather groups by H1
     std::map<uint32_t, std::vector<size_t>> by_h1;
@@ -92,18 +93,23 @@ class Placer {
       return weight(a.second) > weight(b.second);
     });
 
-    // Try displacements per H1 group, largest first
+    // Try displacements per H1 group, largest first. Groups go whole into
+    // unlinked buckets where any displacement allows it, and are split along
+    // a chain only where none does.
     std::vector<uint32_t> trials(buckets_);
     for (auto& [h1, list] : order) {
       for (int d = 0; d < buckets_; d++) trials[d] = d;
       std::shuffle(trials.begin(), trials.end(), rng_);
       bool placed = false;
-      for (uint32_t d : trials) {
-        if (try_displacement(groups, list, d, layout)) {
-          layout.disp[h1] = d;
-          placed = true;
-          break;
+      for (bool split : {false, true}) {
+        for (uint32_t d : trials) {
+          if (try_displacement(groups, list, d, split, layout)) {
+            layout.disp[h1] = d;
+            placed = true;
+            break;
+          }
         }
+        if (placed) break;
       }
       if (!placed) return false;
     }
@@ -115,22 +121,26 @@ class Placer {
     int bucket;
     int used;
     bool exclusive;
+    bool eighth;
     int link;
     std::array<int, kBucketEntries> slots;
   };
 
   void save(int bucket, const ClassLayout& layout) {
-    undo_.push_back({bucket, used_[bucket], exclusive_[bucket], layout.link[bucket], layout.slots[bucket]});
+    undo_.push_back({bucket, used_[bucket], exclusive_[bucket], eighth_[bucket], layout.link[bucket],
+                     layout.slots[bucket]});
   }
 
   bool try_displacement(const std::vector<PrefixGroup>& groups, const std::vector<size_t>& list,
-                        uint32_t d, ClassLayout& layout) {
+                        uint32_t d, bool split, ClassLayout& layout) {
     undo_.clear();
     for (size_t g : list) {
-      if (!put_group(groups[g], (groups[g].h0 ^ d) % buckets_, layout)) {
+      int first = (groups[g].h0 ^ d) % buckets_;
+      if (!put_whole(groups[g], first, layout) && !(split && put_split(groups[g], first, layout))) {
         for (auto it = undo_.rbegin(); it != undo_.rend(); ++it) {
           used_[it->bucket] = it->used;
           exclusive_[it->bucket] = it->exclusive;
+          eighth_[it->bucket] = it->eighth;
           layout.link[it->bucket] = it->link;
           layout.slots[it->bucket] = it->slots;
         }
@@ -140,46 +150,102 @@ class Placer {
     return true;
   }
 
-  bool put_group(const PrefixGroup& group, int first, ClassLayout& layout) {
-    int size = group.members.size();
+  int room(int bucket) const { return kBucketEntries - used_[bucket]; }
 
-    // Share a bucket that has room and no link
+  void fill(int bucket, const PrefixGroup& group, size_t& next, ClassLayout& layout) {
+    save(bucket, layout);
+    while (used_[bucket] < kBucketEntries && next < group.members.size())
+      layout.slots[bucket][used_[bucket]++] = group.members[next++];
+  }
+
+  // Unlinked bucket with the least room that still takes count members
+  int tail_bucket(int count, const std::vector<int>& path, const ClassLayout& layout) const {
+    int best = -1;
+    for (int bucket = 0; bucket < buckets_; bucket++) {
+      if (layout.link[bucket] >= 0 || exclusive_[bucket] || room(bucket) < count) continue;
+      if (std::find(path.begin(), path.end(), bucket) != path.end()) continue;
+      if (best < 0 || room(bucket) < room(best)) best = bucket;
+    }
+    return best;
+  }
+
+  // A short group shares an unlinked bucket. A longer group owns an empty
+  // first bucket and empty middle buckets, full and linked, and ends in any
+  // unlinked bucket with room for the rest.
+  bool put_whole(const PrefixGroup& group, int first, ClassLayout& layout) {
+    int size = group.members.size();
     if (size <= kBucketEntries) {
-      if (exclusive_[first] || used_[first] + size > kBucketEntries) return false;
-      save(first, layout);
-      for (uint32_t member : group.members) layout.slots[first][used_[first]++] = member;
+      if (exclusive_[first] || layout.link[first] >= 0 || room(first) < size) return false;
+      size_t next = 0;
+      fill(first, group, next, layout);
       return true;
     }
 
-    // Longer groups own an empty first bucket and chain through empty buckets
-    if (used_[first] != 0) return false;
+    if (used_[first] != 0 || layout.link[first] >= 0) return false;
     int chain = (size + kBucketEntries - 1) / kBucketEntries;
+    int rest = size - kBucketEntries * (chain - 1);
     std::vector<int> empty;
     for (int bucket = 0; bucket < buckets_; bucket++)
-      if (used_[bucket] == 0 && bucket != first) empty.push_back(bucket);
-    if ((int)empty.size() < chain - 1) return false;
+      if (used_[bucket] == 0 && layout.link[bucket] < 0 && bucket != first) empty.push_back(bucket);
     std::shuffle(empty.begin(), empty.end(), rng_);
     std::vector<int> path{first};
-    path.insert(path.end(), empty.begin(), empty.begin() + chain - 1);
+    for (int bucket : empty) {
+      if ((int)path.size() == chain - 1) break;
+      path.push_back(bucket);
+    }
+    if ((int)path.size() < chain - 1) return false;
+    int tail = tail_bucket(rest, path, layout);
+    if (tail < 0) return false;
+    path.push_back(tail);
 
     size_t next = 0;
     for (int step = 0; step < chain; step++) {
-      int bucket = path[step];
-      save(bucket, layout);
-      while (used_[bucket] < kBucketEntries && next < group.members.size())
-        layout.slots[bucket][used_[bucket]++] = group.members[next++];
+      fill(path[step], group, next, layout);
       if (step + 1 < chain) {
-        layout.link[bucket] = path[step + 1];
-        exclusive_[bucket] = true;
+        layout.link[path[step]] = path[step + 1];
+        exclusive_[path[step]] = true;
       }
     }
+    if (chain == kChainBuckets) eighth_[tail] = true;
     return true;
+  }
+
+  // Spread a group over the chain from its first bucket, every bucket taking
+  // at least one member, and link the chain's end to an unlinked bucket with
+  // room where the chain runs out. A bucket that ends a group at the eighth
+  // step never gets a link, so no chain error is raised for it.
+  bool put_split(const PrefixGroup& group, int first, ClassLayout& layout) {
+    std::vector<int> path;
+    size_t next = 0;
+    int bucket = first;
+    for (int step = 0; step < kChainBuckets; step++) {
+      if (room(bucket) == 0 || std::find(path.begin(), path.end(), bucket) != path.end()) return false;
+      path.push_back(bucket);
+      fill(bucket, group, next, layout);
+      if (next == group.members.size()) {
+        if (step == kChainBuckets - 1) {
+          if (layout.link[bucket] >= 0) return false;
+          eighth_[bucket] = true;
+        }
+        return true;
+      }
+      if (layout.link[bucket] < 0) {
+        if (eighth_[bucket]) return false;
+        int tail = tail_bucket(std::min<int>(group.members.size() - next, kBucketEntries), path, layout);
+        if (tail < 0) tail = tail_bucket(1, path, layout);
+        if (tail < 0) return false;
+        layout.link[bucket] = tail;
+      }
+      bucket = layout.link[bucket];
+    }
+    return false;
   }
 
   int buckets_;
   std::mt19937_64& rng_;
   std::vector<int> used_;
   std::vector<bool> exclusive_;
+  std::vector<bool> eighth_;  // ends a group at its eighth bucket
   std::vector<Undo> undo_;
 };
 

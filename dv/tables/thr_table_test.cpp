@@ -15,6 +15,8 @@ using namespace thr;
 
 namespace {
 
+constexpr int kBucketEntries = 5;
+
 int passed = 0;
 int failed = 0;
 
@@ -50,7 +52,7 @@ std::map<uint8_t, TableShape> table_shapes(const Build& build) {
   for (int c = 0; c < 3; c++) {
     for (int h = 0; h < 4; h++) shapes[0x20 + 4 * c + h] = {(uint32_t)(1 << build.bloom_hash_w) / 32, 1};
     shapes[0x30 + c] = {buckets, 1};
-    shapes[0x34 + c] = {4 * buckets, 17};
+    shapes[0x34 + c] = {kBucketEntries * buckets, 17};
     shapes[0x38 + c] = {buckets, 1};
   }
   return shapes;
@@ -155,8 +157,8 @@ Walk walk_chain(const Build& build, const Bank& bank, int cls, const std::vector
   while (true) {
     walk.buckets++;
     bool window_seen = false;
-    for (int slot = 0; slot < 4; slot++) {
-      uint32_t index = bucket * 4 + slot;
+    for (int slot = 0; slot < kBucketEntries; slot++) {
+      uint32_t index = bucket * kBucketEntries + slot;
       uint32_t head = bank.word(0x34 + cls, index, 0);
       if (!(head & 1)) continue;
       uint32_t length = head >> 1 & 0x7f;
@@ -180,6 +182,7 @@ Walk walk_chain(const Build& build, const Bank& bank, int cls, const std::vector
 
 struct Report {
   double fill[3][4] = {};
+  int store_used[3] = {};
   int list_words = 0;
   int longest_walk = 0;
 };
@@ -237,8 +240,11 @@ Report verify(const Build& build, const RuleSet& set, const BuiltTables& built, 
   // Store holds exactly the loaded strings
   std::map<uint32_t, int> store_count;
   for (int cls = 0; cls < 3; cls++)
-    for (int index = 0; index < 4 * build.buckets; index++)
-      if (bank.word(0x34 + cls, index, 0) & 1) store_count[bank.word(0x34 + cls, index, 0) >> 16 & 0xfff]++;
+    for (int index = 0; index < kBucketEntries * build.buckets; index++)
+      if (bank.word(0x34 + cls, index, 0) & 1) {
+        store_count[bank.word(0x34 + cls, index, 0) >> 16 & 0xfff]++;
+        report.store_used[cls]++;
+      }
   size_t bloom_strings = 0;
   for (size_t i = 0; i < set.strings.size(); i++) {
     if (class_of_length(set.strings[i].bytes.size()) == 3) continue;
@@ -499,7 +505,87 @@ void run_build(const Build& build, const std::string& cases_dir) {
     Report report = verify(build, set, built, name);
     printf("  %s: %d rule-list words of %d, longest walk %d buckets\n", name.c_str(), report.list_words,
            build.rule_list_words, report.longest_walk);
+    for (int cls = 0; cls < 3; cls++)
+      printf("  %s class %d: %d signature entries of %d in %d buckets of %d\n", name.c_str(), cls,
+             report.store_used[cls], kBucketEntries * build.buckets, build.buckets, kBucketEntries);
     print_fill(build, report, name);
+  }
+
+  // Full tables in which one class holds a longest prefix group
+  for (int cls = 0; cls < 3; cls++) {
+    for (int members : {32, kBucketEntries * 8}) {
+      for (int seed = 1; seed <= 2; seed++) {
+        std::mt19937_64 rng(400 + 100 * cls + 10 * members + seed);
+        RuleSet set = full_rule_set(build, rng);
+        size_t max_len = cls == 0 ? 7 : cls == 1 ? 15 : 64;
+        std::vector<uint8_t> window = random_bytes(rng, 4 << cls);
+        std::set<std::vector<uint8_t>> seen;
+        int replaced = 0;
+        for (StringSpec& spec : set.strings) {
+          if (replaced == members) break;
+          if (class_of_length(spec.bytes.size()) != cls) continue;
+          std::vector<uint8_t> bytes;
+          do {
+            bytes = window;
+            std::vector<uint8_t> tail = random_bytes(rng, rng() % (max_len - window.size() + 1));
+            bytes.insert(bytes.end(), tail.begin(), tail.end());
+          } while (!seen.insert(bytes).second);
+          spec.bytes = bytes;
+          replaced++;
+        }
+        std::string name = tag + " full tables, class " + std::to_string(cls) + " group of " +
+                           std::to_string(members) + ", seed " + std::to_string(seed);
+        BuiltTables built = build_tables(build, set, rng);
+        check(built.ok, name + ": builds" + (built.ok ? "" : " (" + built.error + ")"));
+        if (!built.ok) continue;
+        Report report = verify(build, set, built, name);
+        int needed = (members + kBucketEntries - 1) / kBucketEntries;
+        printf("  %s: longest walk %d buckets, %d signature entries of %d\n", name.c_str(), report.longest_walk,
+               report.store_used[cls], kBucketEntries * build.buckets);
+        check(report.longest_walk == needed, name + ": walk of " + std::to_string(needed) + " buckets");
+      }
+    }
+  }
+
+  // Full classes in prefix groups of one size, alone or with singletons
+  struct Mix {
+    int cls;
+    int size;
+    int grouped;  // strings per 1,024 in groups of this size, the rest alone
+  };
+  for (Mix mix : {Mix{0, 3, 1024}, Mix{0, 6, 1024}, Mix{0, 6, 600}, Mix{1, 2, 1024}, Mix{1, 3, 1024},
+                  Mix{1, 4, 1024}, Mix{1, 5, 1024}, Mix{1, 7, 700}, Mix{1, 9, 1024}, Mix{2, 3, 1024},
+                  Mix{2, 6, 1024}, Mix{2, 7, 1024}, Mix{2, 17, 1024}}) {
+    std::mt19937_64 rng(600 + 100 * mix.cls + 10 * mix.size + mix.grouped % 7);
+    RuleSet set = full_rule_set(build, rng);
+    size_t max_len = mix.cls == 0 ? 7 : mix.cls == 1 ? 15 : 64;
+    int grouped = mix.grouped * build.class_strings / 1024;
+    std::set<std::vector<uint8_t>> windows, seen;
+    std::vector<uint8_t> window;
+    int index = 0;
+    for (StringSpec& spec : set.strings) {
+      if (class_of_length(spec.bytes.size()) != mix.cls) continue;
+      if (index % (index < grouped ? mix.size : 1) == 0 || index >= grouped) {
+        do window = random_bytes(rng, 4 << mix.cls);
+        while (!windows.insert(window).second);
+      }
+      std::vector<uint8_t> bytes;
+      do {
+        bytes = window;
+        std::vector<uint8_t> tail = random_bytes(rng, rng() % (max_len - window.size() + 1));
+        bytes.insert(bytes.end(), tail.begin(), tail.end());
+      } while (!seen.insert(bytes).second);
+      spec.bytes = bytes;
+      index++;
+    }
+    std::string name = tag + " full class " + std::to_string(mix.cls) + ", " + std::to_string(grouped) +
+                       " strings in groups of " + std::to_string(mix.size);
+    BuiltTables built = build_tables(build, set, rng);
+    check(built.ok, name + ": builds" + (built.ok ? "" : " (" + built.error + ")"));
+    if (!built.ok) continue;
+    Report report = verify(build, set, built, name);
+    printf("  %s: longest walk %d buckets, %d signature entries of %d\n", name.c_str(), report.longest_walk,
+           report.store_used[mix.cls], kBucketEntries * build.buckets);
   }
 
   // Corrupted images must be caught
@@ -541,7 +627,7 @@ void run_build(const Build& build, const std::string& cases_dir) {
 
   // Prefix groups of 1 to 5, 9 and 32 in each class
   for (int cls = 0; cls < 3; cls++) {
-    for (int members : {1, 2, 3, 4, 5, 9, 32}) {
+    for (int members : {1, 2, 3, 4, 5, 6, 9, 32, 40}) {
       std::mt19937_64 rng(1000 + 10 * cls + members);
       RuleSet set = prefix_set(rng, random_bytes(rng, 4 << cls), members, cls == 0 ? 7 : cls == 1 ? 15 : 64);
       BuiltTables built = build_tables(build, set, rng);
@@ -549,9 +635,9 @@ void run_build(const Build& build, const std::string& cases_dir) {
       check(built.ok, name + ": builds" + (built.ok ? "" : " (" + built.error + ")"));
       if (built.ok) {
         Report report = verify(build, set, built, name);
-        check(report.longest_walk == (members + 3) / 4, name + ": walk of " + std::to_string(report.longest_walk) +
-                                                            " buckets for a group needing " +
-                                                            std::to_string((members + 3) / 4));
+        int needed = (members + kBucketEntries - 1) / kBucketEntries;
+        check(report.longest_walk == needed, name + ": walk of " + std::to_string(report.longest_walk) +
+                                                 " buckets for a group needing " + std::to_string(needed));
       }
     }
   }
@@ -568,7 +654,7 @@ void run_build(const Build& build, const std::string& cases_dir) {
     check(built.ok, tag + " CGI group: builds");
     if (built.ok) {
       Report report = verify(build, set, built, tag + " CGI group");
-      check(report.longest_walk == 2, tag + " CGI group: five strings walk two buckets");
+      check(report.longest_walk == 1, tag + " CGI group: five strings walk one bucket");
       bool class_one = true;
       for (uint32_t id : built.string_ids)
         class_one &= id >= (uint32_t)build.class_strings && id < 2u * build.class_strings;
@@ -597,9 +683,9 @@ void run_build(const Build& build, const std::string& cases_dir) {
   // Refusals
   {
     std::mt19937_64 rng(9);
-    RuleSet set = prefix_set(rng, random_bytes(rng, 8), 33, 15);
+    RuleSet set = prefix_set(rng, random_bytes(rng, 8), 41, 15);
     BuiltTables built = build_tables(build, set, rng);
-    check(!built.ok && !built.error.empty(), tag + " prefix group of 33: refused with a reason");
+    check(!built.ok && !built.error.empty(), tag + " prefix group of 41: refused with a reason");
 
     RuleSet crowded;
     for (int i = 0; i <= build.class_strings; i++) crowded.strings.push_back({random_bytes(rng, 6), 0, 16383});

@@ -34,6 +34,8 @@ constexpr int kWindow[3] = {4, 8, 16};
 constexpr int kMaxString = 64;
 constexpr int kPosW = 14;
 constexpr int kEvents = 4 * kLanes;
+constexpr int kBucketEntries = 5;
+constexpr int kLongestGroup = 8 * kBucketEntries;
 constexpr uint64_t kWatchdog = 20000;
 
 // Packed layouts, least significant field first
@@ -481,7 +483,8 @@ thr::RuleSet group_rule_set(Bench& bench, bool long_groups) {
       add_group(cls, 9);
       add_group(cls, 17);
     }
-    if (cls == 2 && long_groups) add_group(cls, 32);
+    if (cls == 1 && long_groups) add_group(cls, 32);
+    if (cls == 2 && long_groups) add_group(cls, kLongestGroup);
   }
 
   // Strings that share their first bytes across classes
@@ -632,6 +635,36 @@ thr::RuleSet all_a_rule_set(int group) {
   return set;
 }
 
+// Groups of five in classes 1 and 2 (four in class 0) of which only the
+// all-'A' member confirms, or, nested, every member
+thr::RuleSet all_a_five_set(bool nested) {
+  thr::RuleSet set;
+  for (int base : {4, 8, 16}) {
+    int members = base == 4 ? 4 : 5;
+    for (int member = 0; member < members; member++) {
+      std::vector<uint8_t> bytes(base + member, 'A');
+      if (!nested) std::fill(bytes.begin() + base, bytes.end(), 'B');
+      set.strings.push_back({bytes, 0, 16383});
+    }
+  }
+  return set;
+}
+
+// One class-2 group of the given size whose window is all 'A' and of which
+// only the first member confirms, beside single all-'A' strings in classes 0
+// and 1
+thr::RuleSet all_a_long_set(int members) {
+  thr::RuleSet set;
+  set.strings.push_back({std::vector<uint8_t>(4, 'A'), 0, 16383});
+  set.strings.push_back({std::vector<uint8_t>(8, 'A'), 0, 16383});
+  for (int member = 0; member < members; member++) {
+    std::vector<uint8_t> bytes(16 + member, 'B');
+    std::fill(bytes.begin(), bytes.begin() + 16, 'A');
+    set.strings.push_back({bytes, 0, 16383});
+  }
+  return set;
+}
+
 bool build(Bench& bench, const thr::RuleSet& set, thr::BuiltTables& built, std::string& error) {
   built = thr::build_tables(kBuild, set, bench.rng());
   if (!built.ok) {
@@ -659,14 +692,14 @@ bool extend_chain(thr::TableImage& image, const std::vector<uint8_t>& window, ui
     }
     if (entry.table == thr::kTableSigBase + cls) {
       sig[entry.index] = &entry;
-      if (entry.words[0] & 1) used[entry.index / 4] = true;
+      if (entry.words[0] & 1) used[entry.index / kBucketEntries] = true;
     }
   }
   for (int first = 0; first < buckets; first++) {
     if (link[first] < 0 || target[first]) continue;
     std::vector<int> chain{first};
     while (link[chain.back()] >= 0) chain.push_back(link[chain.back()]);
-    const thr::TableEntry* head = sig[first * 4];
+    const thr::TableEntry* head = sig[first * kBucketEntries];
     bool ours = true;
     for (int byte = 0; byte < 16; byte++)
       if ((head->words[1 + byte / 4] >> 8 * (byte % 4) & 0xff) != window[byte]) ours = false;
@@ -674,7 +707,7 @@ bool extend_chain(thr::TableImage& image, const std::vector<uint8_t>& window, ui
     for (int spare = 0; spare < buckets; spare++) {
       if (used[spare] || link[spare] >= 0 || target[spare]) continue;
       links[chain.back()]->words[0] = (uint32_t)spare | 1u << 31;
-      thr::TableEntry* entry = sig[spare * 4];
+      thr::TableEntry* entry = sig[spare * kBucketEntries];
       entry->words.fill(0);
       entry->words[0] = 1 | 20u << 1 | extra_id << 16;
       for (int byte = 0; byte < 20; byte++)
@@ -707,12 +740,13 @@ bool break_chain(thr::TableImage& image, const std::vector<uint8_t>& window, int
     while (link[chain.back()] >= 0) chain.push_back(link[chain.back()]);
     bool ours = chain.size() == 8;
     for (int byte = 0; byte < 16 && ours; byte++)
-      if ((sig[first * 4]->words[1 + byte / 4] >> 8 * (byte % 4) & 0xff) != window[byte]) ours = false;
+      if ((sig[first * kBucketEntries]->words[1 + byte / 4] >> 8 * (byte % 4) & 0xff) != window[byte]) ours = false;
     if (!ours) continue;
     for (size_t index = step; index < chain.size(); index++)
-      for (int slot = 0; slot < 4; slot++)
-        if (sig[chain[index] * 4 + slot]->words[0] & 1) removed.insert(sig[chain[index] * 4 + slot]->words[0] >> 16 & 0xfff);
-    for (int slot = 0; slot < 4; slot++) sig[chain[step] * 4 + slot]->words.fill(0);
+      for (int slot = 0; slot < kBucketEntries; slot++)
+        if (sig[chain[index] * kBucketEntries + slot]->words[0] & 1)
+          removed.insert(sig[chain[index] * kBucketEntries + slot]->words[0] >> 16 & 0xfff);
+    for (int slot = 0; slot < kBucketEntries; slot++) sig[chain[step] * kBucketEntries + slot]->words.fill(0);
     return true;
   }
   error = "no eight-bucket chain to break";
@@ -818,11 +852,11 @@ int main(int argc, char** argv) {
       Reference probe;
       probe.load(set, chain);
       for (const auto& [key, members] : probe.groups[2])
-        if (members.size() == 32) window = key;
+        if (members.size() == kLongestGroup) window = key;
       uint32_t extra_id = 2 * kBuild.class_strings + kBuild.class_strings - 1;
       ok = !window.empty() && extend_chain(chain.image, window, extra_id, error) &&
            bench.load_bank(0, chain.image, error);
-      if (window.empty()) error = "no group of 32 strings";
+      if (window.empty()) error = "no group of " + std::to_string(kLongestGroup) + " strings";
     }
     if (ok) {
       refs[0].load(set, chain);
@@ -872,10 +906,10 @@ int main(int argc, char** argv) {
       Reference probe;
       probe.load(set, chain);
       for (const auto& [key, members] : probe.groups[2])
-        if (members.size() == 32) window = key;
+        if (members.size() == kLongestGroup) window = key;
       ok = !window.empty() && break_chain(chain.image, window, 3, removed, error) &&
            bench.load_bank(1, chain.image, error);
-      if (window.empty()) error = "no group of 32 strings";
+      if (window.empty()) error = "no group of " + std::to_string(kLongestGroup) + " strings";
     }
     if (ok) {
       refs[1].load(set, chain, removed);
@@ -933,6 +967,60 @@ int main(int argc, char** argv) {
       if (per_beat > budget) ok = false, error = "throughput below 4% of line rate";
     }
     report("every offset hits, groups of " + std::to_string(group), ok, error);
+  }
+
+  // Groups of five in one bucket: one read a candidate when one member
+  // confirms. When all five confirm, the merge sends each dispatch beat in two
+  // cycles. A class-2 group of 32 walks seven buckets a candidate, and since
+  // a queue beat leaves only when every lane has taken its candidate, each
+  // dispatch beat costs its slowest lane. Both miss the budget and are
+  // checked against their expected cost.
+  struct Case {
+    const char* name;
+    thr::RuleSet set;
+    int class2_reads;
+    bool in_budget;
+  };
+  std::vector<Case> cases = {
+      {"groups of five, one member confirming", all_a_five_set(false), 1, true},
+      {"nested groups of five", all_a_five_set(true), 1, false},
+      {"class-2 group of 32", all_a_long_set(32), 7, false},
+  };
+  for (Case& item : cases) {
+    thr::BuiltTables tables;
+    ok = build(bench, item.set, tables, error) && bench.load_bank(0, tables.image, error);
+    Bench::RunStats stats;
+    double expected = 0;
+    if (ok) {
+      refs[0].load(item.set, tables);
+      auto beats = every_offset(bench, 0, 4, 1500, true, pkt_num);
+
+      // Cost each dispatch beat at its slowest lane, and at two merge cycles
+      // when a candidate confirms a whole bucket of five
+      double cycles = 0, candidates = 0;
+      for (const Beat& beat : beats) {
+        if (beat.is_end) continue;
+        int cost = 1;
+        for (int lane = 0; lane < kLanes; lane++) {
+          if (!beat.valid[lane]) continue;
+          candidates++;
+          if (beat.cands[lane].cls == 2) cost = std::max(cost, item.class2_reads);
+          if (refs[0].expect(beat.cands[lane]).size() == kBucketEntries) cost = std::max(cost, 2);
+        }
+        cycles += cost;
+      }
+      expected = cycles / (candidates / beat_cands);
+      ok = bench.run(beats, refs, 1.0, 1.0, error, &stats);
+    }
+    if (ok) {
+      double per_beat = double(stats.last - stats.first + 1) / (double(stats.candidates) / beat_cands);
+      printf("  all 'A', %s: %llu candidates, %llu events, %.2f cycles per %d-byte beat (expected %.2f, budget %.0f%s)\n",
+             item.name, (unsigned long long)stats.candidates, (unsigned long long)stats.events, per_beat,
+             kBuild.beat_bytes, expected, budget, item.in_budget ? "" : ", known miss");
+      if (per_beat > 1.02 * expected + 0.5) ok = false, error = "slower than the expected cost";
+      if (item.in_budget && per_beat > budget) ok = false, error = "throughput below 4% of line rate";
+    }
+    report(std::string("every offset hits, ") + item.name, ok, error);
   }
 
   // Every Bloom bit set: every offset is a false candidate against full tables

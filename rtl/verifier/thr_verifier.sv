@@ -24,6 +24,10 @@ module thr_verifier
 
   localparam int QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
   localparam int SEED_INDEX_W = $clog2(VERIFY_HASHES * H3_ROWS_PER_HASH);
+  localparam int SIG_INDEX_W = $clog2(BUCKETS * BUCKET_ENTRIES);
+  localparam int RECIPROCAL_SHIFT = SIG_INDEX_W + 3;
+  localparam int RECIPROCAL = ((1 << RECIPROCAL_SHIFT) + BUCKET_ENTRIES - 1) / BUCKET_ENTRIES;
+  localparam int PRODUCT_W = SIG_INDEX_W + RECIPROCAL_SHIFT;
 
   // Table commands
   logic                                                  is_disp;
@@ -31,10 +35,16 @@ module thr_verifier
   logic                                                  is_link;
   logic                                                  owned;
   logic            [              1:0]                   class_offset;
+  logic            [  SIG_INDEX_W-1:0]                   sig_index;
+  logic            [    PRODUCT_W-1:0]                   sig_product;
+  logic            [     BUCKET_W-1:0]                   sig_bucket;
+  logic            [  SIG_INDEX_W-1:0]                   sig_first;
+  logic            [       SLOT_W-1:0]                   sig_slot;
   lane_table_t                                           command;
   logic                                                  command_valid_r;
   lane_table_t                                           command_r;
   logic                                                  command_done_r;
+  logic                                                  command_read_r;
   logic                                                  ack_r;
   logic            [ TABLE_DATA_W-1:0]                   rdata_r;
   logic            [        LANES-1:0][TABLE_DATA_W-1:0] lane_rdata;
@@ -82,6 +92,15 @@ module thr_verifier
     end
   end
 
+  // Split a signature entry index into bucket and slot. The multiply by the
+  // rounded-up reciprocal of BUCKET_ENTRIES gives the exact quotient for every
+  // index below 2^SIG_INDEX_W while BUCKET_ENTRIES is at most 8.
+  assign sig_index = i_table_req.index[SIG_INDEX_W-1:0];
+  assign sig_product = PRODUCT_W'(sig_index) * PRODUCT_W'(RECIPROCAL);
+  assign sig_bucket = sig_product[RECIPROCAL_SHIFT+:BUCKET_W];
+  assign sig_first = SIG_INDEX_W'(sig_bucket) * SIG_INDEX_W'(BUCKET_ENTRIES);
+  assign sig_slot = SLOT_W'(sig_index - sig_first);
+
   always_comb begin
     command = '0;
     command.write = i_table_req.write;
@@ -89,8 +108,8 @@ module thr_verifier
     command.kind = is_sig ? KIND_SIG : (is_link ? KIND_LINK : KIND_DISP);
     command.bloom_class = class_offset;
     command.bank = i_table_req.bank;
-    command.bucket = is_sig ? i_table_req.index[SLOT_W+:BUCKET_W] : i_table_req.index[BUCKET_W-1:0];
-    command.slot = i_table_req.index[SLOT_W-1:0];
+    command.bucket = is_sig ? sig_bucket : i_table_req.index[BUCKET_W-1:0];
+    command.slot = sig_slot;
     command.head.valid = i_table_req.data[0];
     command.head.length = i_table_req.data[7:1];
     command.head.string_id = i_table_req.data[16+:ID_FIELD_W];
@@ -105,13 +124,15 @@ module thr_verifier
     if (!i_rst_n) begin
       command_valid_r <= 1'b0;
       command_done_r  <= 1'b0;
+      command_read_r  <= 1'b0;
       ack_r           <= 1'b0;
       rdata_r         <= '0;
     end else begin
       command_valid_r <= owned;
       command_done_r  <= command_valid_r;
-      ack_r           <= command_done_r;
-      rdata_r         <= command_done_r ? lane_rdata[0] : '0;
+      command_read_r  <= command_done_r;
+      ack_r           <= command_read_r;
+      rdata_r         <= command_read_r ? lane_rdata[0] : '0;
     end
   end
 
@@ -240,7 +261,13 @@ module thr_verifier
   assign o_table_chain_error = chain_error_r;
 
   logic unused_inputs;
-  assign unused_inputs = ^{queue_count, lane_rdata[LANES-1:1], head.candidates};
+  assign unused_inputs = ^{
+    queue_count,
+    lane_rdata[LANES-1:1],
+    head.candidates,
+    sig_product[PRODUCT_W-1:RECIPROCAL_SHIFT+BUCKET_W],
+    sig_product[RECIPROCAL_SHIFT-1:0]
+  };
 
   // Count confirmed strings as they leave
   logic [CONFIRM_COUNT_W-1:0] confirmed_count_nxt;
@@ -278,7 +305,7 @@ module thr_verifier
 
   a_ack_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    owned |-> ##3 o_table_ack);
+    owned |-> ##4 o_table_ack);
 
   a_ack_quiet :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -286,11 +313,15 @@ module thr_verifier
 
   a_command_spacing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    owned |=> !i_table_req_valid [*3]);
+    owned |=> !i_table_req_valid [*4]);
 
   a_index_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     owned |-> 32'(i_table_req.index) < table_depth(i_table_req.table_id));
+
+  a_sig_split :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    owned && is_sig |-> 32'(sig_bucket) * BUCKET_ENTRIES + 32'(sig_slot) == 32'(i_table_req.index));
 
   a_taken_only_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

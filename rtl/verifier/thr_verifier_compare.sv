@@ -23,6 +23,13 @@ module thr_verifier_compare
 
   typedef logic signed [START_W:0] position_t;
 
+  // Store issue stage
+  logic                                                 issue_valid_r;
+  lane_cand_t                                           issue_cand_r;
+  logic        [        STEP_W-1:0]                     issue_step_r;
+  logic                                                 issue_last_r;
+  logic                                                 issue_link_r;
+
   // Read stage
   logic                                                 read_valid_r;
   lane_cand_t                                           read_cand_r;
@@ -53,20 +60,29 @@ module thr_verifier_compare
   logic                                                 alive_prev_r;
   logic                                                 follow_prev_r;
 
+  // Follow the bucket read through the store's issue stage
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      read_valid_r <= 1'b0;
+      issue_valid_r <= 1'b0;
+      read_valid_r  <= 1'b0;
     end else begin
-      read_valid_r <= i_issue;
+      issue_valid_r <= i_issue;
+      read_valid_r  <= issue_valid_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (i_issue) begin
-      read_cand_r <= i_cand;
-      read_step_r <= i_step;
-      read_last_r <= i_last;
-      read_link_r <= i_link_valid;
+      issue_cand_r <= i_cand;
+      issue_step_r <= i_step;
+      issue_last_r <= i_last;
+      issue_link_r <= i_link_valid;
+    end
+    if (issue_valid_r) begin
+      read_cand_r <= issue_cand_r;
+      read_step_r <= issue_step_r;
+      read_last_r <= issue_last_r;
+      read_link_r <= issue_link_r;
     end
   end
 

@@ -22,9 +22,8 @@ module thr_verifier_lane
     output logic        [TABLE_DATA_W-1:0] o_table_rdata
 );
 
-  localparam int TABLE_DEPTH = BANKS * BUCKETS;
+  localparam int TABLE_DEPTH = BLOOM_CLASSES * BANKS * BUCKETS;
   localparam int TABLE_ADDR_W = $clog2(TABLE_DEPTH);
-  localparam int LINK_W = $bits(link_t);
 
   typedef struct packed {
     lane_cand_t          cand;
@@ -37,7 +36,10 @@ module thr_verifier_lane
   lane_cand_t                                          hash_cand;
   logic         [      BUCKET_W-1:0]                   hash0;
   logic         [      BUCKET_W-1:0]                   hash1;
-  logic         [ BLOOM_CLASSES-1:0][    BUCKET_W-1:0] disp_q;
+  logic                                                disp_table;
+  logic                                                disp_enable;
+  logic         [  TABLE_ADDR_W-1:0]                   disp_addr;
+  logic         [      BUCKET_W-1:0]                   disp_q;
   logic                                                first_valid_r;
   lane_cand_t                                          first_cand_r;
   logic         [      BUCKET_W-1:0]                   first_hash0_r;
@@ -57,7 +59,7 @@ module thr_verifier_lane
   lane_cand_t                                          walk_cand_r;
   logic         [      BUCKET_W-1:0]                   walk_bucket_r;
   logic         [        STEP_W-1:0]                   walk_step_r;
-  logic         [ BLOOM_CLASSES-1:0][      LINK_W-1:0] link_q;
+  link_t                                               link_q;
   logic                                                link_fresh_r;
   link_t                                               link_saved_r;
   link_t                                               link_now;
@@ -67,8 +69,10 @@ module thr_verifier_lane
   logic                                                walk_on;
   logic                                                walk_free;
   logic                                                link_read;
-  logic         [               1:0]                   link_class;
   logic         [  TABLE_ADDR_W-1:0]                   link_addr;
+  logic                                                link_table;
+  logic                                                link_enable;
+  logic         [  TABLE_ADDR_W-1:0]                   link_ram_addr;
 
   // Results
   logic                                                cmp_valid;
@@ -82,9 +86,11 @@ module thr_verifier_lane
 
   // Table reads
   logic                                                table_read_r;
+  logic                                                table_done_r;
   table_kind_e                                         table_kind_r;
-  logic         [               1:0]                   table_class_r;
   logic         [        SLOT_W-1:0]                   table_slot_r;
+  logic         [              31:0]                   table_word;
+  logic         [              31:0]                   table_word_r;
 
   // Hold the front while the buffer is full or a table command runs
   assign advance      = skid_ready && !i_table_valid;
@@ -103,29 +109,24 @@ module thr_verifier_lane
       .o_hash1  (hash1)
   );
 
-  // Displacement tables
-  for (genvar c = 0; c < BLOOM_CLASSES; c++) begin : g_disp
-    logic                    table_hit;
-    logic                    enable;
-    logic [TABLE_ADDR_W-1:0] addr;
+  // Displacement tables of every class and bank in one RAM, because a lane
+  // reads one class per cycle
+  assign disp_table = i_table_valid && i_table.kind == KIND_DISP;
+  assign disp_enable = (disp_table && (i_table.write || i_table.read)) || (advance && hash_valid);
+  assign disp_addr = disp_table ? {i_table.bloom_class, i_table.bank, i_table.bucket}
+                                : {hash_cand.bloom_class, hash_cand.bank, hash1};
 
-    assign table_hit = i_table_valid && i_table.kind == KIND_DISP && i_table.bloom_class == 2'(c);
-    assign enable = (table_hit && (i_table.write || i_table.read))
-                 || (advance && hash_valid && hash_cand.bloom_class == 2'(c));
-    assign addr = table_hit ? {i_table.bank, i_table.bucket} : {hash_cand.bank, hash1};
-
-    thr_ram_1p #(
-        .DEPTH(TABLE_DEPTH),
-        .WIDTH(BUCKET_W)
-    ) u_ram (
-        .i_clk  (i_clk),
-        .i_en   (enable),
-        .i_write(table_hit && i_table.write),
-        .i_addr (addr),
-        .i_wdata(i_table.disp),
-        .o_rdata(disp_q[c])
-    );
-  end
+  thr_ram_1p #(
+      .DEPTH(TABLE_DEPTH),
+      .WIDTH(BUCKET_W)
+  ) u_disp (
+      .i_clk  (i_clk),
+      .i_en   (disp_enable),
+      .i_write(disp_table && i_table.write),
+      .i_addr (disp_addr),
+      .i_wdata(i_table.disp),
+      .o_rdata(disp_q)
+  );
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -147,8 +148,7 @@ module thr_verifier_lane
   end
 
   // Take the bucket the cycle the displacement arrives, because a table read can reuse the port
-  assign first_bucket = first_fresh_r ? first_hash0_r ^ disp_q[first_cand_r.bloom_class]
-                                      : first_bucket_r;
+  assign first_bucket = first_fresh_r ? first_hash0_r ^ disp_q : first_bucket_r;
 
   always_ff @(posedge i_clk) begin
     first_bucket_r <= first_bucket;
@@ -173,7 +173,7 @@ module thr_verifier_lane
   // The linked bucket is read the cycle after its parent, before the compare
   // knows whether the parent held the window. The compare drops the results of
   // reads that went past a bucket without it.
-  assign link_now = link_fresh_r ? link_t'(link_q[walk_cand_r.bloom_class]) : link_saved_r;
+  assign link_now = link_fresh_r ? link_q : link_saved_r;
   assign credit_ok = reserved_r != RESULT_COUNT_W'(RESULT_DEPTH);
   assign issue = walk_valid_r && credit_ok && !i_table_valid;
   assign chain_more = link_now.valid && walk_step_r != STEP_W'(CHAIN_BUCKETS - 1);
@@ -207,32 +207,25 @@ module thr_verifier_lane
 
   // Read the link of the bucket the walk holds next
   assign link_read = walk_on || skid_take;
-  assign link_class = walk_on ? walk_cand_r.bloom_class : skid_data.cand.bloom_class;
-  assign link_addr  = walk_on ? {walk_cand_r.bank, link_now.next}
-                              : {skid_data.cand.bank, skid_data.bucket};
+  assign link_addr = walk_on ? {walk_cand_r.bloom_class, walk_cand_r.bank, link_now.next}
+                             : {skid_data.cand.bloom_class, skid_data.cand.bank, skid_data.bucket};
 
-  for (genvar c = 0; c < BLOOM_CLASSES; c++) begin : g_link
-    logic                    table_hit;
-    logic                    enable;
-    logic [TABLE_ADDR_W-1:0] addr;
+  // Bucket links of every class and bank in one RAM
+  assign link_table = i_table_valid && i_table.kind == KIND_LINK;
+  assign link_enable = (link_table && (i_table.write || i_table.read)) || link_read;
+  assign link_ram_addr = link_table ? {i_table.bloom_class, i_table.bank, i_table.bucket} : link_addr;
 
-    assign table_hit = i_table_valid && i_table.kind == KIND_LINK && i_table.bloom_class == 2'(c);
-    assign enable = (table_hit && (i_table.write || i_table.read))
-                 || (link_read && link_class == 2'(c));
-    assign addr = table_hit ? {i_table.bank, i_table.bucket} : link_addr;
-
-    thr_ram_1p #(
-        .DEPTH(TABLE_DEPTH),
-        .WIDTH(LINK_W)
-    ) u_ram (
-        .i_clk  (i_clk),
-        .i_en   (enable),
-        .i_write(table_hit && i_table.write),
-        .i_addr (addr),
-        .i_wdata(i_table.link),
-        .o_rdata(link_q[c])
-    );
-  end
+  thr_ram_1p #(
+      .DEPTH(TABLE_DEPTH),
+      .WIDTH($bits(link_t))
+  ) u_link (
+      .i_clk  (i_clk),
+      .i_en   (link_enable),
+      .i_write(link_table && i_table.write),
+      .i_addr (link_ram_addr),
+      .i_wdata(i_table.link),
+      .o_rdata(link_q)
+  );
 
   // Signature store and compare
   thr_verifier_store u_store (
@@ -291,40 +284,58 @@ module thr_verifier_lane
     end
   end
 
-  // Format table reads
+  // Format table reads. Displacement and link words are ready a cycle after
+  // the command and are held, because the lane can read both RAMs again in
+  // the next cycle. Signature entries arrive a cycle later, after the store's
+  // issue stage.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       table_read_r <= 1'b0;
+      table_done_r <= 1'b0;
     end else begin
       table_read_r <= i_table_valid && i_table.read;
+      table_done_r <= table_read_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (i_table_valid) begin
-      table_kind_r  <= i_table.kind;
-      table_class_r <= i_table.bloom_class;
-      table_slot_r  <= i_table.slot;
+      table_kind_r <= i_table.kind;
+      table_slot_r <= i_table.slot;
+    end
+  end
+
+  always_comb begin
+    table_word = '0;
+    if (table_kind_r == KIND_LINK) begin
+      table_word[31]           = link_q.valid;
+      table_word[BUCKET_W-1:0] = link_q.next;
+    end else begin
+      table_word[BUCKET_W-1:0] = disp_q;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (table_read_r) begin
+      table_word_r <= table_word;
     end
   end
 
   always_comb begin
     o_table_rdata = '0;
-    if (table_read_r) begin
-      unique case (table_kind_r)
-        KIND_DISP: o_table_rdata[BUCKET_W-1:0] = disp_q[table_class_r];
-        KIND_LINK: begin
-          o_table_rdata[31]           = link_q[table_class_r][LINK_W-1];
-          o_table_rdata[BUCKET_W-1:0] = link_q[table_class_r][BUCKET_W-1:0];
+    if (table_done_r) begin
+      if (table_kind_r == KIND_SIG) begin
+        for (int slot = 0; slot < BUCKET_ENTRIES; slot++) begin
+          if (table_slot_r == SLOT_W'(slot)) begin
+            o_table_rdata[0]                = heads[slot].valid;
+            o_table_rdata[7:1]              = heads[slot].length;
+            o_table_rdata[16+:ID_FIELD_W]   = heads[slot].string_id;
+            o_table_rdata[32+:MAX_STRING*8] = bytes[slot];
+          end
         end
-        KIND_SIG: begin
-          o_table_rdata[0]                = heads[table_slot_r].valid;
-          o_table_rdata[7:1]              = heads[table_slot_r].length;
-          o_table_rdata[16+:ID_FIELD_W]   = heads[table_slot_r].string_id;
-          o_table_rdata[32+:MAX_STRING*8] = bytes[table_slot_r];
-        end
-        default:   o_table_rdata = '0;
-      endcase
+      end else begin
+        o_table_rdata[31:0] = table_word_r;
+      end
     end
   end
 

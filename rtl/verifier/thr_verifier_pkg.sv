@@ -19,6 +19,9 @@ package thr_verifier_pkg;
   localparam int ENTRY_HEAD_W = 1 + STRING_LEN_W + ID_FIELD_W;
   localparam int COMPARE_GROUPS = MAX_STRING / 8;
 
+  // Widest signature-store RAM behind one registered copy of its access
+  localparam int SLICE_W = 256;
+
   // Queues
   localparam int QUEUE_DEPTH = 64;
   localparam int ORDER_DEPTH = 32;
