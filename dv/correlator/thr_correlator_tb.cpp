@@ -149,6 +149,7 @@ class Bench {
   std::vector<uint64_t> verdict_cycles;
   size_t verdicts_seen = 0;
   uint64_t short_events = 0;
+  uint64_t short_transfers = 0;
   std::mt19937_64 rng_;
   thr::Model model_;
   std::vector<Loaded> loaded_[2];
@@ -514,6 +515,7 @@ void Bench::send(const std::vector<uint8_t>& payload, bool tcp, uint32_t seq, ui
       beat.events.push_back(shorts[i++]);
     }
     short_q_.push_back(beat);
+    short_transfers++;
   }
   // The bank bit of an end marker is free, so drive it at random
   ShortBeat end;
@@ -523,6 +525,7 @@ void Bench::send(const std::vector<uint8_t>& payload, bool tcp, uint32_t seq, ui
   end.seq = order;
   end.after_verified_ends = end_release;
   short_q_.push_back(end);
+  short_transfers++;
 
   // Bloom-class occurrences, each string in order, strings interleaved
   std::vector<size_t> next(bloom.size(), 0);
@@ -749,21 +752,36 @@ struct Figure {
   std::string name;
   double cycles_per_packet;
   double beats_per_packet;
+  double transfers_per_packet;
 };
 
-double measure(Bench& bench, const char* name, size_t frame_len, int packets) {
-  bench.drain(name);
+// Cycles between verdicts over the packets after the first tenth, and the short-stream
+// transfers a packet needed, which bound the figure from below
+Figure measure(Bench& bench, const std::string& name, size_t frame_len, int packets) {
+  bench.drain(name.c_str());
   bench.dense_short = true;
   bench.verdict_cycles.clear();
+  const uint64_t transfers = bench.short_transfers;
   for (int n = 0; n < packets; ++n)
     bench.send(random_bytes(bench.rng_, payload_of(frame_len)), false, 0, 1000);
-  bench.drain(name);
+  bench.drain(name.c_str());
   const auto& at = bench.verdict_cycles;
   const size_t skip = at.size() / 10;
-  double per = double(at.back() - at[skip]) / double(at.size() - 1 - skip);
+  Figure figure;
+  figure.name = name + ", " + std::to_string(frame_len) + "-byte frames";
+  figure.cycles_per_packet = double(at.back() - at[skip]) / double(at.size() - 1 - skip);
+  figure.beats_per_packet = std::ceil(double(frame_len) / kBuild.beat_bytes);
+  figure.transfers_per_packet = double(bench.short_transfers - transfers) / packets;
   bench.dense_short = false;
-  return per;
+  std::printf("%s: %.2f cycles per packet, %.0f beats, %.2f short transfers\n",
+              figure.name.c_str(), figure.cycles_per_packet, figure.beats_per_packet,
+              figure.transfers_per_packet);
+  return figure;
 }
+
+// Frame sizes of the throughput target and the packets measured at each
+const std::vector<std::pair<size_t, int>> kFrames = {
+    {64, 150}, {128, 150}, {256, 150}, {512, 150}, {1514, 60}, {9000, 10}};
 
 }  // namespace
 
@@ -778,7 +796,6 @@ int main(int argc, char** argv) {
   Bench bench(seed);
   bench.reset();
   std::vector<Figure> figures;
-  const double beat = kBuild.beat_bytes;
 
   // Directed cases in bank 0, full tables in bank 1
   std::printf("loading directed tables into bank 0\n");
@@ -815,6 +832,13 @@ int main(int argc, char** argv) {
   bench.send(join({text("an1"), filler(18), text("tailspan1"), filler(5)}), true, 1031, 2);
   bench.send(join({text("an1"), filler(5)}), true, 1066, 3);
   bench.drain("directed");
+
+  // A rule fired or half satisfied in one packet, then updated by the first entry of the
+  // next packet right behind the marker
+  std::printf("back-to-back packets on the same rules\n");
+  for (int n = 0; n < 30; ++n) bench.send(text("Q"), false, 0, 1);
+  for (int n = 0; n < 30; ++n) bench.send(n % 2 ? text("Q") : text("zy"), false, 0, 1);
+  bench.drain("back to back");
 
   // Long stretches without match-stream ready
   std::printf("match stream held\n");
@@ -896,14 +920,8 @@ int main(int argc, char** argv) {
   // Full tables on random payload
   std::printf("full tables, random payload\n");
   bench.swap_to(1);
-  for (size_t frame : {64u, 128u, 256u, 512u, 1514u, 9000u}) {
-    int packets = frame >= 9000 ? 10 : frame >= 1514 ? 60 : 150;
-    double per = measure(bench, "full tables", frame, packets);
-    double beats = std::ceil(double(frame) / beat);
-    std::printf("full tables, %zu-byte frames: %.2f cycles per packet, %.0f beats\n", frame, per,
-                beats);
-    figures.push_back({"full tables, " + std::to_string(frame) + "-byte frames", per, beats});
-  }
+  for (const auto& [frame, packets] : kFrames)
+    figures.push_back(measure(bench, "full tables", frame, packets));
   bench.drain("full tables");
 
   // Every rule of a packet fires
@@ -920,13 +938,8 @@ int main(int argc, char** argv) {
   std::mt19937_64 one_rng(seed * 11 + 3);
   if (!bench.load(one_byte_set(one_rng), 0)) return 1;
   bench.swap_to(0);
-  for (size_t frame : {256u, 1514u}) {
-    double per = measure(bench, "one-byte short table", frame, frame >= 1514 ? 40 : 100);
-    double beats = std::ceil(double(frame) / beat);
-    std::printf("one-byte short table, %zu-byte frames: %.2f cycles per packet, %.0f beats\n",
-                frame, per, beats);
-    figures.push_back({"one-byte short table, " + std::to_string(frame) + "-byte frames", per, beats});
-  }
+  for (const auto& [frame, packets] : kFrames)
+    figures.push_back(measure(bench, "one-byte short table", frame, packets));
 
   // Worst spread of rules over columns
   std::printf("worst column spread\n");
@@ -938,10 +951,21 @@ int main(int argc, char** argv) {
     bench.drain("worst spread");
   }
 
+  // Every figure against one beat a cycle. Where the short stream itself needs more
+  // transfers than the frame has beats, the miss is the stream's and stays listed as a
+  // known issue of the block; the correlator must then keep up with the stream.
   std::printf("figures:\n");
-  for (const Figure& figure : figures)
-    std::printf("  %-45s %8.2f cycles per packet (%.0f beats)\n", figure.name.c_str(),
-                figure.cycles_per_packet, figure.beats_per_packet);
+  for (const Figure& figure : figures) {
+    const bool met = figure.cycles_per_packet <= figure.beats_per_packet;
+    const bool stream_bound = figure.transfers_per_packet > figure.beats_per_packet;
+    const bool kept_up = figure.cycles_per_packet <= 1.02 * figure.transfers_per_packet;
+    const char* verdict = met ? "met" : stream_bound && kept_up ? "MISSED, short stream bound" : "MISSED";
+    std::printf("  %-45s %8.2f cycles per packet (%.0f beats, %.2f short transfers) %s\n",
+                figure.name.c_str(), figure.cycles_per_packet, figure.beats_per_packet,
+                figure.transfers_per_packet, verdict);
+    bench.check(met || (stream_bound && kept_up),
+                figure.name + ": below one beat a cycle and behind the short stream");
+  }
   std::printf("%d passed, %d failed\n", bench.passed, bench.failed);
   return bench.failed == 0 ? 0 : 1;
 }

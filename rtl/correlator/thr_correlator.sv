@@ -35,8 +35,8 @@ module thr_correlator
   localparam int REF_ADDR_W = $clog2(2 * STRINGS);
   localparam int LIST_ADDR_W = LIST_ROW_W + 1;
   localparam int RULE_ADDR_W = LOCAL_W + 1;
-  localparam int DRAIN_SLOTS = SHORT_EVENTS_PER_BEAT + FILTER_PORTS;
   localparam int EXPANDER_W = $clog2(EXPANDERS);
+  localparam int BLOOM_ROTATE_W = $clog2(BLOOM_EXPANDERS);
 
   // Short events and end records
   logic         [SHORT_EVENTS_PER_BEAT-1:0]                 window_valid;
@@ -53,8 +53,10 @@ module thr_correlator
   pass_vec_t                                                vec_head;
   logic         [         FILTER_PORTS-1:0]                 vec_taken_r;
   logic         [         FILTER_PORTS-1:0]                 vec_taken_nxt;
-  logic         [           EXPANDER_W-1:0]                 next_expander_r;
-  logic         [           EXPANDER_W-1:0]                 next_expander_nxt;
+  logic         [           EXPANDER_W-1:0]                 next_short_r;
+  logic         [           EXPANDER_W-1:0]                 next_short_nxt;
+  logic         [       BLOOM_ROTATE_W-1:0]                 next_bloom_r;
+  logic         [       BLOOM_ROTATE_W-1:0]                 next_bloom_nxt;
   logic                                                     bundle_valid;
   logic                                                     bundle_ready;
   logic                                                     bundle_close;
@@ -64,9 +66,9 @@ module thr_correlator
   logic                                                     issue_ok;
   list_read_t   [           LIST_BANKS-1:0]                 lane;
   list_word_t   [           LIST_BANKS-1:0]                 lane_word;
-  logic         [            SUB_BANKS-1:0][LIST_BANKS-1:0] entry_push;
-  entry_t       [            SUB_BANKS-1:0][LIST_BANKS-1:0] entry;
-  logic         [            SUB_BANKS-1:0]                 sub_room;
+  logic         [         RULE_COLUMNS-1:0][LIST_BANKS-1:0] entry_push;
+  entry_t       [         RULE_COLUMNS-1:0][LIST_BANKS-1:0] entry;
+  logic         [         RULE_COLUMNS-1:0]                 group_room;
   logic         [            SUB_BANKS-1:0]                 fire_valid;
   logic         [            SUB_BANKS-1:0]                 fire_ready;
   fire_t        [            SUB_BANKS-1:0]                 fire;
@@ -83,6 +85,7 @@ module thr_correlator
   logic                                                     is_list;
   logic                                                     is_rule;
   logic         [           REF_ADDR_W-1:0]                 ref_addr;
+  logic         [          STRING_ID_W-1:0]                 ref_index;
   list_ref_t                                                ref_wdata;
   list_ref_t                                                ref_rdata;
   window_t                                                  bounds_wdata;
@@ -95,6 +98,11 @@ module thr_correlator
   logic         [          RULE_ADDR_W-1:0]                 rule_addr;
   rule_t                                                    rule_wdata;
   logic         [         TABLE_DATA_W-1:0]                 read_data;
+
+  // Short events pick their expander by rotation, modulo a power of two
+  if ((1 << EXPANDER_W) != EXPANDERS || SHORT_EVENTS_PER_BEAT > EXPANDERS) begin : g_expanders_check
+    $error("EXPANDERS must be a power of two and take every short event of a transfer");
+  end
 
   // Queue short events by lane and end records by packet
   thr_correlator_short u_short (
@@ -130,47 +138,73 @@ module thr_correlator
       .o_table_bounds(bounds_rdata)
   );
 
-  // Hand out up to one event per expander a cycle, short events first. Each stream gives
-  // the events of the packet being drained as they come, so neither waits for the other
-  // stream's end marker, and the packet closes once both ends are at the heads.
+  // Hand short events to any expander, in turn, and passed Bloom-class events to the
+  // Bloom expanders left free. Bloom events are rare on random payload, and the short
+  // expanders alone cannot keep up with a short table of one-byte strings. Each stream
+  // gives the events of the packet being drained as they come, so neither waits for the
+  // other stream's end marker, and the packet closes once both ends are at the heads.
   always_comb begin
-    logic [DRAIN_SLOTS-1:0] open;
-    logic [DRAIN_SLOTS-1:0] picked;
-    int                     slot;
-    logic [ EXPANDER_W-1:0] expander;
-    expander                        = '0;
-    open                            = '0;
-    picked                          = '0;
-    bundle                          = '0;
-    slot                            = 0;
-    vec_taken_nxt                   = vec_taken_r;
-    vec_ready                       = 1'b0;
-    window_taken                    = '0;
-    bundle_close                    = 1'b0;
+    logic [  FILTER_PORTS-1:0] open;
+    logic [  FILTER_PORTS-1:0] picked;
+    logic [     EXPANDERS-1:0] used;
+    logic [    EXPANDER_W-1:0] slot;
+    logic [BLOOM_ROTATE_W-1:0] bloom_slot;
+    int                        shorts;
+    int                        blooms;
+    int                        port;
+    bundle        = '0;
+    open          = '0;
+    picked        = '0;
+    used          = '0;
+    slot          = '0;
+    bloom_slot    = '0;
+    shorts        = 0;
+    blooms        = 0;
+    port          = 0;
+    vec_taken_nxt = vec_taken_r;
+    vec_ready     = 1'b0;
+    window_taken  = '0;
+    bundle_close  = 1'b0;
 
-    open[SHORT_EVENTS_PER_BEAT-1:0] = window_valid;
-    if (vec_valid) begin
-      open[DRAIN_SLOTS-1:SHORT_EVENTS_PER_BEAT] = vec_head.pass & ~vec_taken_r;
-    end
-
-    for (int index = 0; index < DRAIN_SLOTS; index++) begin
-      if (open[index] && slot < EXPANDERS) begin
-        expander = EXPANDER_W'(slot) + next_expander_r;
-        picked[index] = 1'b1;
-        bundle[expander].valid = 1'b1;
-        if (index < SHORT_EVENTS_PER_BEAT) begin
-          bundle[expander].bank       = window[index].bank;
-          bundle[expander].event_data = window[index].event_data;
-        end else begin
-          bundle[expander].bank       = vec_head.bank;
-          bundle[expander].event_data = vec_head.events[index-SHORT_EVENTS_PER_BEAT];
-        end
-        slot++;
+    for (int index = 0; index < SHORT_EVENTS_PER_BEAT; index++) begin
+      if (window_valid[index]) begin
+        slot                    = EXPANDER_W'(index) + next_short_r;
+        used[slot]              = 1'b1;
+        bundle[slot].valid      = 1'b1;
+        bundle[slot].bank       = window[index].bank;
+        bundle[slot].event_data = window[index].event_data;
+        shorts++;
       end
     end
-    next_expander_nxt = next_expander_r;
+
+    if (vec_valid) begin
+      open = vec_head.pass & ~vec_taken_r;
+    end
+    for (int b = 0; b < BLOOM_EXPANDERS; b++) begin
+      bloom_slot = BLOOM_ROTATE_W'(b) + next_bloom_r;
+      slot       = EXPANDER_W'(SHORT_EXPANDERS) + EXPANDER_W'(bloom_slot);
+      if (!used[slot]) begin
+        port = FILTER_PORTS;
+        for (int candidate = FILTER_PORTS - 1; candidate >= 0; candidate--) begin
+          if (open[candidate] && !picked[candidate]) begin
+            port = candidate;
+          end
+        end
+        if (port < FILTER_PORTS) begin
+          picked[port]            = 1'b1;
+          bundle[slot].valid      = 1'b1;
+          bundle[slot].bank       = vec_head.bank;
+          bundle[slot].event_data = vec_head.events[port];
+          blooms++;
+        end
+      end
+    end
+
+    next_short_nxt = next_short_r;
+    next_bloom_nxt = next_bloom_r;
     if (bundle_ready) begin
-      next_expander_nxt = next_expander_r + EXPANDER_W'(slot);
+      next_short_nxt = next_short_r + EXPANDER_W'(shorts);
+      next_bloom_nxt = next_bloom_r + BLOOM_ROTATE_W'(blooms);
     end
 
     // Close the packet with these events when both streams are at their end
@@ -180,15 +214,11 @@ module thr_correlator
       end
     end
 
-    bundle_valid = picked != '0 || bundle[0].marker;
+    bundle_valid = shorts != 0 || blooms != 0 || bundle[0].marker;
     if (bundle_valid && bundle_ready) begin
-      vec_taken_nxt = vec_taken_r | picked[DRAIN_SLOTS-1:SHORT_EVENTS_PER_BEAT];
-      for (int k = 0; k < SHORT_EVENTS_PER_BEAT; k++) begin
-        if (picked[k]) begin
-          window_taken = window_taken + 1'b1;
-        end
-      end
-      bundle_close = bundle[0].marker;
+      vec_taken_nxt = vec_taken_r | picked;
+      window_taken  = SHORT_WINDOW_W'(shorts);
+      bundle_close  = bundle[0].marker;
     end
     if (bundle_ready && vec_valid && (bundle[0].marker || (!vec_head.is_end
         && (vec_head.pass & ~vec_taken_nxt) == '0))) begin
@@ -199,11 +229,13 @@ module thr_correlator
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      vec_taken_r     <= '0;
-      next_expander_r <= '0;
+      vec_taken_r  <= '0;
+      next_short_r <= '0;
+      next_bloom_r <= '0;
     end else begin
-      vec_taken_r     <= vec_taken_nxt;
-      next_expander_r <= next_expander_nxt;
+      vec_taken_r  <= vec_taken_nxt;
+      next_short_r <= next_short_nxt;
+      next_bloom_r <= next_bloom_nxt;
     end
   end
 
@@ -219,7 +251,8 @@ module thr_correlator
       .o_lane_word  (lane_word),
       .i_ref_write  (op_write && is_string),
       .i_ref_read   (op_read && is_string),
-      .i_ref_addr   (ref_addr),
+      .i_ref_bank   (table_req_r.bank),
+      .i_ref_index  (ref_index),
       .i_ref_data   (ref_wdata),
       .o_ref_data   (ref_rdata),
       .i_list_write (op_write && is_list),
@@ -230,52 +263,63 @@ module thr_correlator
       .o_list_data  (list_rdata)
   );
 
-  assign issue_ok = &sub_room;
+  assign issue_ok = &group_room;
 
-  // Route each column of a rule-list word to the bank of its rule
+  // Send column c of every rule-list word to the group of banks c, c + 4, ...
   always_comb begin
     entry_push = '0;
     entry      = '0;
-    for (int l = 0; l < LIST_BANKS; l++) begin
-      for (int c = 0; c < RULE_COLUMNS; c++) begin
-        logic [SUB_W-1:0] sub;
-        sub = {lane_word[l][c].rule[1:0], 2'(c)};
+    for (int c = 0; c < RULE_COLUMNS; c++) begin
+      for (int l = 0; l < LIST_BANKS; l++) begin
         if (lane[l].valid && lane_word[l][c].valid) begin
-          entry_push[sub][l]       = 1'b1;
-          entry[sub][l].valid      = 1'b1;
-          entry[sub][l].bank       = lane[l].bank;
-          entry[sub][l].local_rule = LOCAL_W'(lane_word[l][c].rule >> 2);
-          entry[sub][l].slot       = lane_word[l][c].slot;
-          entry[sub][l].end_pos    = lane[l].end_pos;
+          entry_push[c][l]       = 1'b1;
+          entry[c][l].valid      = 1'b1;
+          entry[c][l].bank       = lane[l].bank;
+          entry[c][l].sub        = lane_word[l][c].rule[GROUP_W-1:0];
+          entry[c][l].local_rule = LOCAL_W'(lane_word[l][c].rule >> GROUP_W);
+          entry[c][l].slot       = lane_word[l][c].slot;
+          entry[c][l].end_pos    = lane[l].end_pos;
         end
-      end
-      if (lane[l].marker) begin
-        for (int sub = 0; sub < SUB_BANKS; sub++) begin
-          entry_push[sub][l]   = 1'b1;
-          entry[sub][l].marker = 1'b1;
+        if (lane[l].marker) begin
+          entry_push[c][l]   = 1'b1;
+          entry[c][l].marker = 1'b1;
         end
       end
     end
   end
 
-  for (genvar sub = 0; sub < SUB_BANKS; sub++) begin : g_rules
+  for (genvar c = 0; c < RULE_COLUMNS; c++) begin : g_rules
+    logic  [GROUP_BANKS-1:0] group_fire_valid;
+    logic  [GROUP_BANKS-1:0] group_fire_ready;
+    fire_t [GROUP_BANKS-1:0] group_fire;
+    rule_t [GROUP_BANKS-1:0] group_rdata;
+
     thr_correlator_rules #(
-        .SUB(sub)
+        .COLUMN(c)
     ) u_rules (
         .i_clk       (i_clk),
         .i_rst_n     (i_rst_n),
-        .i_push      (entry_push[sub]),
-        .i_entry     (entry[sub]),
-        .o_room      (sub_room[sub]),
-        .o_fire_valid(fire_valid[sub]),
-        .i_fire_ready(fire_ready[sub]),
-        .o_fire      (fire[sub]),
-        .i_rule_write(op_write && is_rule && rule_sub == SUB_W'(sub)),
-        .i_rule_read (op_read && is_rule && rule_sub == SUB_W'(sub)),
+        .i_push      (entry_push[c]),
+        .i_entry     (entry[c]),
+        .o_room      (group_room[c]),
+        .o_fire_valid(group_fire_valid),
+        .i_fire_ready(group_fire_ready),
+        .o_fire      (group_fire),
+        .i_rule_write(op_write && is_rule && rule_sub[1:0] == 2'(c)),
+        .i_rule_read (op_read && is_rule && rule_sub[1:0] == 2'(c)),
+        .i_rule_sub  (rule_sub[SUB_W-1:2]),
         .i_rule_addr (rule_addr),
         .i_rule_data (rule_wdata),
-        .o_rule_data (rule_rdata[sub])
+        .o_rule_data (group_rdata)
     );
+
+    // Number the banks by rule ID mod 32
+    for (genvar sub = 0; sub < GROUP_BANKS; sub++) begin : g_bank
+      assign fire_valid[sub*RULE_COLUMNS+c] = group_fire_valid[sub];
+      assign fire[sub*RULE_COLUMNS+c]       = group_fire[sub];
+      assign rule_rdata[sub*RULE_COLUMNS+c] = group_rdata[sub];
+      assign group_fire_ready[sub]          = fire_ready[sub*RULE_COLUMNS+c];
+    end
   end
 
   // Records and verdicts
@@ -330,6 +374,7 @@ module thr_correlator
 
   // Place the entry in its RAMs
   always_comb begin
+    ref_index = STRING_ID_W'(table_req_r.index);
     ref_addr = table_req_r.bank
         ? REF_ADDR_W'(table_req_r.index) + REF_ADDR_W'(STRINGS) : REF_ADDR_W'(table_req_r.index);
     ref_wdata.pointer = table_req_r.data[RULE_LIST_W-1:0];

@@ -29,6 +29,8 @@ module thr_correlator_filter
   localparam int VEC_COUNT_W = $clog2(VEC_DEPTH + 1);
 
   logic                                                 accept;
+  logic                                                 skip;
+  logic                                                 load;
   logic          [  VEC_COUNT_W-1:0]                    vec_count;
   logic                                                 vec_push;
   logic                                                 vec_ready;
@@ -36,6 +38,13 @@ module thr_correlator_filter
   logic          [ FILTER_PORTS-1:0]                    port_valid;
   logic          [ FILTER_PORTS-1:0][BOUNDS_ADDR_W-1:0] read_addr;
   window_t       [ FILTER_PORTS-1:0]                    bounds;
+
+  logic                                                 f0_valid_r;
+  logic                                                 f0_advance;
+  logic                                                 f0_end_r;
+  logic                                                 f0_bank_r;
+  logic          [ FILTER_PORTS-1:0]                    f0_event_valid_r;
+  string_event_t [ FILTER_PORTS-1:0]                    f0_events_r;
 
   logic                                                 f1_valid_r;
   logic                                                 f1_end_r;
@@ -57,10 +66,6 @@ module thr_correlator_filter
   logic          [BLOOM_STRINGS-1:0]                    done_r;
   logic          [BLOOM_STRINGS-1:0]                    done_nxt;
 
-  // Take a beat when the output has room for it and the two beats ahead
-  assign accept = i_beat_valid && !i_table_read && vec_count <= VEC_COUNT_W'(VEC_DEPTH - 3);
-  assign o_beat_ready = accept;
-
   // Keep only events of Bloom-class strings
   always_comb begin
     for (int port = 0; port < FILTER_PORTS; port++) begin
@@ -69,6 +74,15 @@ module thr_correlator_filter
     end
   end
 
+  // Take a beat when the output has room for it and the three beats ahead. A beat
+  // without events skips stage 0 while it is empty, because it reads no bounds.
+  assign f0_advance = f0_valid_r && !i_table_read;
+  assign accept       = i_beat_valid && vec_count <= VEC_COUNT_W'(VEC_DEPTH - 4)
+                     && (!f0_valid_r || f0_advance);
+  assign skip = accept && !f0_valid_r && port_valid == '0;
+  assign load = accept && !skip;
+  assign o_beat_ready = accept;
+
   // Address the bounds of each event in the packet's bank
   always_comb begin
     for (int port = 0; port < FILTER_PORTS; port++) begin
@@ -76,43 +90,118 @@ module thr_correlator_filter
           ? BOUNDS_ADDR_W'(i_beat.events[port].string_id) + BOUNDS_ADDR_W'(STRINGS)
           : BOUNDS_ADDR_W'(i_beat.events[port].string_id);
     end
-    if (i_table_read) begin
-      read_addr[0] = i_table_addr;
+  end
+
+  // Stage 0 registers
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      f0_valid_r <= 1'b0;
+    end else if (load) begin
+      f0_valid_r <= 1'b1;
+    end else if (f0_advance) begin
+      f0_valid_r <= 1'b0;
     end
   end
 
-  // One copy of the bounds per event port
+  always_ff @(posedge i_clk) begin
+    if (load) begin
+      f0_end_r         <= i_beat.is_end;
+      f0_bank_r        <= i_beat.bank;
+      f0_event_valid_r <= port_valid;
+      f0_events_r      <= i_beat.events;
+    end
+  end
+
+  // Give every bounds copy its own address and enable registers. Each copy spans many
+  // macros, and one shared register cannot drive all their pins within a cycle.
   for (genvar port = 0; port < FILTER_PORTS; port++) begin : g_bounds
+    logic                        read_r;
+    logic    [BOUNDS_ADDR_W-1:0] addr_r;
+    logic                        write_r;
+    logic    [BOUNDS_ADDR_W-1:0] write_addr_r;
+    window_t                     write_data_r;
+    logic                        read;
+    logic    [BOUNDS_ADDR_W-1:0] raddr;
+
+    (* keep *)
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        read_r <= 1'b0;
+      end else if (load) begin
+        read_r <= port_valid[port];
+      end else if (f0_advance) begin
+        read_r <= 1'b0;
+      end
+    end
+
+    (* keep *)
+    always_ff @(posedge i_clk) begin
+      if (load) begin
+        addr_r <= read_addr[port];
+      end
+    end
+
+    (* keep *)
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        write_r <= 1'b0;
+      end else begin
+        write_r <= i_table_write;
+      end
+    end
+
+    (* keep *)
+    always_ff @(posedge i_clk) begin
+      if (i_table_write) begin
+        write_addr_r <= i_table_addr;
+        write_data_r <= i_table_bounds;
+      end
+    end
+
+    // Port 0 also serves table reads, which hold stage 0 for the cycle
+    if (port == 0) begin : g_table
+      assign read  = read_r || i_table_read;
+      assign raddr = i_table_read ? i_table_addr : addr_r;
+    end else begin : g_traffic
+      assign read  = read_r;
+      assign raddr = addr_r;
+    end
+
     thr_ram_1r1w #(
         .DEPTH(BOUNDS_DEPTH),
         .WIDTH($bits(window_t))
     ) u_bounds (
         .i_clk  (i_clk),
-        .i_write(i_table_write),
-        .i_waddr(i_table_addr),
-        .i_wdata(i_table_bounds),
-        .i_read (accept || (port == 0 && i_table_read)),
-        .i_raddr(read_addr[port]),
+        .i_write(write_r),
+        .i_waddr(write_addr_r),
+        .i_wdata(write_data_r),
+        .i_read (read),
+        .i_raddr(raddr),
         .o_rdata(bounds[port])
     );
   end
 
   assign o_table_bounds = bounds[0];
 
-  // Stage 1 registers
+  // Stage 1 registers, from stage 0 or straight from the input
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       f1_valid_r <= 1'b0;
     end else begin
-      f1_valid_r <= accept;
+      f1_valid_r <= f0_advance || skip;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (accept) begin
+    if (f0_advance) begin
+      f1_end_r         <= f0_end_r;
+      f1_bank_r        <= f0_bank_r;
+      f1_event_valid_r <= f0_event_valid_r;
+      f1_events_r      <= f0_events_r;
+    end else if (skip) begin
       f1_end_r         <= i_beat.is_end;
       f1_bank_r        <= i_beat.bank;
-      f1_event_valid_r <= port_valid;
+      f1_event_valid_r <= '0;
       f1_events_r      <= i_beat.events;
     end
   end
@@ -266,7 +355,7 @@ module thr_correlator_filter
   end
 
   a_vec_no_loss : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      inside_r == int'(f1_valid_r) + int'(f2_valid_r) + int'(vec_count));
+      inside_r == int'(f0_valid_r) + int'(f1_valid_r) + int'(f2_valid_r) + int'(vec_count));
   a_pass_once : assert property (@(posedge i_clk) disable iff (!i_rst_n)
       vec_pop |-> !pass_repeat);
   a_bloom_ids : assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -4,18 +4,24 @@ package thr_correlator_pkg;
 
   import thr_pkg::*;
 
-  // Walker geometry
-  localparam int EXPANDERS = 4;
-  localparam int LIST_BANKS = 8;
+  // Walker geometry. Short expanders hold only the short strings' entries and come
+  // first. Short events can go to any expander, Bloom-class events to Bloom expanders.
+  localparam int SHORT_EXPANDERS = 4;
+  localparam int BLOOM_EXPANDERS = 4;
+  localparam int EXPANDERS = SHORT_EXPANDERS + BLOOM_EXPANDERS;
+  localparam int LIST_BANKS = 16;
   localparam int LIST_BANK_W = $clog2(LIST_BANKS);
   localparam int LIST_ROWS = RULE_LIST_WORDS / LIST_BANKS;
   localparam int LIST_ROW_W = RULE_LIST_W - LIST_BANK_W;
   localparam int LIST_COUNT_W = 13;
   localparam int COLUMN_RULE_W = RULE_ID_W - 2;
 
-  // Scoreboard geometry, rule ID mod 16 picks the bank
-  localparam int SUB_BANKS = 16;
+  // Scoreboard geometry, rule ID mod 32 picks the bank, and column c of a rule-list
+  // word feeds the group of banks c, c + 4, ... c + 28
+  localparam int SUB_BANKS = 32;
   localparam int SUB_W = $clog2(SUB_BANKS);
+  localparam int GROUP_BANKS = SUB_BANKS / RULE_COLUMNS;
+  localparam int GROUP_W = $clog2(GROUP_BANKS);
   localparam int LOCAL_W = RULE_ID_W - SUB_W;
   localparam int LOCAL_RULES = RULES / SUB_BANKS;
 
@@ -109,6 +115,7 @@ package thr_correlator_pkg;
     logic               marker;
     logic               valid;
     logic               bank;
+    logic [GROUP_W-1:0] sub;
     logic [LOCAL_W-1:0] local_rule;
     logic [1:0]         slot;
     logic [POS_W-1:0]   end_pos;

@@ -58,7 +58,8 @@ module thr_correlator_short
   assign o_short_ready = &lane_ready && count_ready && info_ready;
   assign push = i_short_valid && o_short_ready;
 
-  // Compact the events of a transfer onto consecutive lanes
+  // Compact the events of a transfer onto consecutive lanes. The last events of a packet
+  // can come with its end record, whose generation gives their bank.
   always_comb begin
     logic [ROTATE_W-1:0] lane;
     lane        = write_lane_r;
@@ -66,9 +67,9 @@ module thr_correlator_short
     lane_in     = '0;
     beat_events = '0;
     for (int k = 0; k < WINDOW; k++) begin
-      if (push && !i_short.is_end && i_short.valid[k]) begin
+      if (push && i_short.valid[k]) begin
         lane_push[lane]          = 1'b1;
-        lane_in[lane].bank       = i_short.bank;
+        lane_in[lane].bank       = i_short.is_end ? i_short.pkt_end.gen[0] : i_short.bank;
         lane_in[lane].event_data = i_short.events[k];
         lane                     = lane + 1'b1;
         beat_events              = beat_events + 1'b1;
@@ -118,7 +119,7 @@ module thr_correlator_short
       .i_rst_n(i_rst_n),
       .i_valid(push && i_short.is_end),
       .o_ready(count_ready),
-      .i_data (arrived_r),
+      .i_data (arrived_r + beat_events),
       .o_valid(count_valid),
       .i_ready(i_close),
       .o_data (count_head),
@@ -215,9 +216,7 @@ module thr_correlator_short
   end
 
   a_packet_events : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      push && !i_short.is_end |-> 32'(arrived_r) + 32'(beat_events) <= SHORT_PACKET_EVENTS);
-  a_end_alone : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      push && i_short.is_end |-> i_short.valid == '0);
+      push |-> 32'(arrived_r) + 32'(beat_events) <= SHORT_PACKET_EVENTS);
   a_lanes_hold_queued : assert property (@(posedge i_clk) disable iff (!i_rst_n)
       lanes_held == queued_r);
   a_taken_shown : assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -346,4 +346,31 @@ module thr_correlator_verdict
 `endif
   // verilog_format: on
 
+  // Packet order on the match stream
+  // verilog_format: off
+`ifndef SYNTHESIS
+  logic [PKT_NUM_W-1:0] match_out_pkt;
+  logic match_seen_r;
+  logic [PKT_NUM_W-1:0] match_last_pkt_r;
+  logic [PKT_NUM_W-1:0] match_pkt_step;
+
+  assign match_out_pkt = o_match_axis_tdata[PKT_NUM_W-1:0];
+  assign match_pkt_step = match_out_pkt - match_last_pkt_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      match_seen_r <= 1'b0;
+      match_last_pkt_r <= '0;
+    end else if (o_match_axis_tvalid && i_match_axis_tready) begin
+      match_seen_r <= 1'b1;
+      match_last_pkt_r <= match_out_pkt;
+    end
+  end
+
+  a_match_packet_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_match_axis_tvalid && match_seen_r |-> !match_pkt_step[PKT_NUM_W-1]);
+`endif
+  // verilog_format: on
+
 endmodule

@@ -6,7 +6,8 @@ module thr_correlator_walker
 #(
     localparam int REF_DEPTH   = 2 * STRINGS,
     localparam int REF_ADDR_W  = $clog2(REF_DEPTH),
-    localparam int LIST_ADDR_W = LIST_ROW_W + 1
+    localparam int LIST_ADDR_W = LIST_ROW_W + 1,
+    localparam int EXPANDER_W  = $clog2(EXPANDERS)
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -21,7 +22,8 @@ module thr_correlator_walker
 
     input  logic                         i_ref_write,
     input  logic                         i_ref_read,
-    input  logic       [ REF_ADDR_W-1:0] i_ref_addr,
+    input  logic                         i_ref_bank,
+    input  logic       [STRING_ID_W-1:0] i_ref_index,
     input  list_ref_t                    i_ref_data,
     output list_ref_t                    o_ref_data,
     input  logic                         i_list_write,
@@ -36,13 +38,18 @@ module thr_correlator_walker
   localparam int QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
   localparam int JOB_DEPTH = 4;
   localparam int JOB_COUNT_W = $clog2(JOB_DEPTH + 1);
+  localparam int SHORT_DEPTH = 2 * SHORT_ENTRIES;
+  localparam int SHORT_ADDR_W = $clog2(SHORT_DEPTH);
+  localparam int RUN_W = LIST_BANK_W + 1;
+
+  // The first Bloom expander's string table also serves table reads
+  localparam int READER = SHORT_EXPANDERS;
 
   logic                                            queue_ready_all;
   logic        [ EXPANDERS-1:0]                    queue_ready;
   logic        [ EXPANDERS-1:0]                    queue_valid;
   walk_event_t [ EXPANDERS-1:0]                    queue_head;
   logic        [ EXPANDERS-1:0]                    lookup;
-  logic        [ EXPANDERS-1:0][   REF_ADDR_W-1:0] ref_addr;
   list_ref_t   [ EXPANDERS-1:0]                    ref_data;
   logic        [ EXPANDERS-1:0]                    e1_valid_r;
   walk_event_t [ EXPANDERS-1:0]                    e1_event_r;
@@ -55,11 +62,28 @@ module thr_correlator_walker
   logic        [ EXPANDERS-1:0]                    job_pop;
   logic        [ EXPANDERS-1:0][  JOB_COUNT_W-1:0] job_count;
 
-  logic        [ EXPANDERS-1:0][ LIST_COUNT_W-1:0] offset_r;
-  logic        [ EXPANDERS-1:0][ LIST_COUNT_W-1:0] offset_nxt;
-  logic        [ EXPANDERS-1:0][ LIST_COUNT_W-1:0] remaining;
-  logic                                            first_r;
+  logic        [ EXPANDERS-1:0]                    started_r;
+  logic        [ EXPANDERS-1:0]                    started_nxt;
+  logic        [ EXPANDERS-1:0][  LIST_BANK_W-1:0] next_bank_r;
+  logic        [ EXPANDERS-1:0][  LIST_BANK_W-1:0] next_bank_nxt;
+  logic        [ EXPANDERS-1:0][   LIST_ROW_W-1:0] next_row_r;
+  logic        [ EXPANDERS-1:0][   LIST_ROW_W-1:0] next_row_nxt;
+  logic        [ EXPANDERS-1:0][ LIST_COUNT_W-1:0] left_r;
+  logic        [ EXPANDERS-1:0][ LIST_COUNT_W-1:0] left_nxt;
+  logic        [ EXPANDERS-1:0][  LIST_BANK_W-1:0] walk_bank;
+  logic        [ EXPANDERS-1:0][   LIST_ROW_W-1:0] walk_row;
+  logic        [ EXPANDERS-1:0][ LIST_COUNT_W-1:0] walk_left;
+  logic        [ EXPANDERS-1:0][        RUN_W-1:0] run;
+  logic        [ EXPANDERS-1:0][   LIST_BANKS-1:0] request;
+  logic        [ EXPANDERS-1:0][   LIST_BANKS-1:0] grant;
+  logic        [ EXPANDERS-1:0][        RUN_W-1:0] granted;
+  logic        [ EXPANDERS-1:0]                    job_done;
+  logic        [EXPANDER_W-1:0]                    first_r;
+  logic                                            issue_run;
+  logic                                            all_markers;
+  logic                                            direct_marker;
   list_read_t  [LIST_BANKS-1:0]                    issue;
+  list_read_t  [LIST_BANKS-1:0]                    issue_r;
   list_read_t  [LIST_BANKS-1:0]                    lane_r;
   list_word_t  [LIST_BANKS-1:0]                    list_rdata;
 
@@ -68,6 +92,11 @@ module thr_correlator_walker
   assign o_event_ready   = queue_ready_all;
 
   for (genvar k = 0; k < EXPANDERS; k++) begin : g_expander
+    logic write_r;
+    logic write_bank_r;
+    logic [STRING_ID_W-1:0] write_index_r;
+    list_ref_t write_data_r;
+
     thr_fifo #(
         .DEPTH(QUEUE_DEPTH),
         .WIDTH($bits(walk_event_t))
@@ -84,25 +113,83 @@ module thr_correlator_walker
     );
 
     // Look up the list of the event's string
-    assign lookup[k] = queue_valid[k] && !(k == 0 && i_ref_read)
+    assign lookup[k] = queue_valid[k] && !(k == READER && i_ref_read)
                     && job_count[k] + JOB_COUNT_W'(e1_valid_r[k]) < JOB_COUNT_W'(JOB_DEPTH);
-    assign ref_addr[k] = (k == 0 && i_ref_read) ? i_ref_addr
-        : queue_head[k].bank
-        ? REF_ADDR_W'(queue_head[k].event_data.string_id) + REF_ADDR_W'(STRINGS)
-        : REF_ADDR_W'(queue_head[k].event_data.string_id);
 
-    thr_ram_1r1w #(
-        .DEPTH(REF_DEPTH),
-        .WIDTH($bits(list_ref_t))
-    ) u_refs (
-        .i_clk  (i_clk),
-        .i_write(i_ref_write),
-        .i_waddr(i_ref_addr),
-        .i_wdata(i_ref_data),
-        .i_read (lookup[k] || (k == 0 && i_ref_read)),
-        .i_raddr(ref_addr[k]),
-        .o_rdata(ref_data[k])
-    );
+    // Register table writes next to each copy of the string table
+    (* keep *)
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        write_r <= 1'b0;
+      end else begin
+        write_r <= i_ref_write;
+      end
+    end
+
+    (* keep *)
+    always_ff @(posedge i_clk) begin
+      if (i_ref_write) begin
+        write_bank_r  <= i_ref_bank;
+        write_index_r <= i_ref_index;
+        write_data_r  <= i_ref_data;
+      end
+    end
+
+    if (k < SHORT_EXPANDERS) begin : g_short
+      logic [SHORT_ADDR_W-1:0] raddr;
+      logic [SHORT_ADDR_W-1:0] waddr;
+
+      // Hold only the short strings' entries, which short events name
+      assign raddr = {
+        queue_head[k].bank,
+        (SHORT_ADDR_W - 1)'(queue_head[k].event_data.string_id - STRING_ID_W'(SHORT_ID_BASE))
+      };
+      assign waddr = {
+        write_bank_r, (SHORT_ADDR_W - 1)'(write_index_r - STRING_ID_W'(SHORT_ID_BASE))
+      };
+
+      thr_ram_1r1w #(
+          .DEPTH(SHORT_DEPTH),
+          .WIDTH($bits(list_ref_t))
+      ) u_refs (
+          .i_clk  (i_clk),
+          .i_write(write_r && 32'(write_index_r) >= SHORT_ID_BASE),
+          .i_waddr(waddr),
+          .i_wdata(write_data_r),
+          .i_read (lookup[k]),
+          .i_raddr(raddr),
+          .o_rdata(ref_data[k])
+      );
+    end else begin : g_bloom
+      logic [REF_ADDR_W-1:0] raddr;
+      logic [REF_ADDR_W-1:0] waddr;
+
+      always_comb begin
+        if (k == READER && i_ref_read) begin
+          raddr = i_ref_bank
+              ? REF_ADDR_W'(i_ref_index) + REF_ADDR_W'(STRINGS) : REF_ADDR_W'(i_ref_index);
+        end else begin
+          raddr = queue_head[k].bank
+              ? REF_ADDR_W'(queue_head[k].event_data.string_id) + REF_ADDR_W'(STRINGS)
+              : REF_ADDR_W'(queue_head[k].event_data.string_id);
+        end
+        waddr = write_bank_r
+            ? REF_ADDR_W'(write_index_r) + REF_ADDR_W'(STRINGS) : REF_ADDR_W'(write_index_r);
+      end
+
+      thr_ram_1r1w #(
+          .DEPTH(REF_DEPTH),
+          .WIDTH($bits(list_ref_t))
+      ) u_refs (
+          .i_clk  (i_clk),
+          .i_write(write_r),
+          .i_waddr(waddr),
+          .i_wdata(write_data_r),
+          .i_read (lookup[k] || (k == READER && i_ref_read)),
+          .i_raddr(raddr),
+          .o_rdata(ref_data[k])
+      );
+    end
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
@@ -143,111 +230,194 @@ module thr_correlator_walker
         .o_count(job_count[k])
     );
 
-    assign remaining[k] = job_head[k].count - offset_r[k];
+    // Continue the job at the head, or start it from its pointer and count
+    assign walk_bank[k] = started_r[k] ? next_bank_r[k] : job_head[k].pointer[LIST_BANK_W-1:0];
+    assign walk_row[k]  = started_r[k] ? next_row_r[k] : job_head[k].pointer[RULE_LIST_W-1:LIST_BANK_W];
+    assign walk_left[k] = started_r[k] ? left_r[k] : job_head[k].count;
+
+    // Request the next words of the list, one bank each, wrapping into the next row
+    always_comb begin
+      run[k] = walk_left[k] >= LIST_COUNT_W'(LIST_BANKS) ? RUN_W'(LIST_BANKS) : RUN_W'(walk_left[k]);
+      request[k] = '0;
+      for (int bank = 0; bank < LIST_BANKS; bank++) begin
+        logic [LIST_BANK_W-1:0] distance;
+        distance = LIST_BANK_W'(bank) - walk_bank[k];
+        request[k][bank] = job_valid[k] && RUN_W'(distance) < run[k];
+      end
+    end
   end
 
-  assign o_ref_data = ref_data[0];
+  assign o_ref_data = ref_data[READER];
 
   logic unused_levels;
   assign unused_levels = ^{queue_count, job_ready};
 
-  // Give each bank to one word, expanders in turn, words of a list in order
+  // Grant each expander the words of its run up to the first bank that an expander of
+  // higher priority requests. Comparing with requests rather than grants keeps the
+  // expanders independent of each other within the cycle.
+  assign issue_run = i_issue_ok && !i_list_read;
+
+  // Priority of an expander this cycle, 0 for the highest
+  function automatic logic [EXPANDER_W-1:0] rank(logic [EXPANDER_W-1:0] index,
+                                                 logic [EXPANDER_W-1:0] first);
+    return index >= first ? index - first : index + EXPANDER_W'(EXPANDERS) - first;
+  endfunction
+
+  // Count the leading ones of a run, two gate levels per bit
+  function automatic logic [RUN_W-1:0] run_length(logic [LIST_BANKS-1:0] thermometer);
+    logic [RUN_W-1:0] length;
+    length = '0;
+    for (int b = 0; b < RUN_W; b++) begin
+      for (int low = (1 << b) - 1; low < LIST_BANKS; low += 1 << (b + 1)) begin
+        if (thermometer[low] && (low + (1 << b) >= LIST_BANKS || !thermometer[low+(1<<b)])) begin
+          length[b] = 1'b1;
+        end
+      end
+    end
+    return length;
+  endfunction
+
   always_comb begin
-    logic [ LIST_BANKS-1:0] taken;
-    logic                   all_markers;
-    logic                   blocked;
-    logic [RULE_LIST_W-1:0] address;
-    int                     k;
-    taken       = '0;
-    blocked     = 1'b0;
-    address     = '0;
-    k           = 0;
-    issue       = '0;
-    offset_nxt  = offset_r;
-    job_pop     = '0;
-
-    all_markers = 1'b0;
-
-    if (i_issue_ok && !i_list_read) begin
-      for (int step = 0; step < EXPANDERS; step++) begin
-        k       = first_r ? EXPANDERS - 1 - step : step;
-        blocked = !job_valid[k];
-        for (int word = 0; word < LIST_BANKS; word++) begin
-          address = job_head[k].pointer + RULE_LIST_W'(offset_r[k]) + RULE_LIST_W'(word);
-          if (LIST_COUNT_W'(word) >= remaining[k] || taken[address[LIST_BANK_W-1:0]]) begin
-            blocked = 1'b1;
-          end
-          if (!blocked) begin
-            taken[address[LIST_BANK_W-1:0]]         = 1'b1;
-            issue[address[LIST_BANK_W-1:0]].valid   = 1'b1;
-            issue[address[LIST_BANK_W-1:0]].bank    = job_head[k].bank;
-            issue[address[LIST_BANK_W-1:0]].row     = address[RULE_LIST_W-1:LIST_BANK_W];
-            issue[address[LIST_BANK_W-1:0]].end_pos = job_head[k].end_pos;
-            offset_nxt[k]                           = offset_nxt[k] + 1'b1;
-          end
-        end
-        if (job_valid[k] && !job_head[k].marker && offset_nxt[k] == job_head[k].count) begin
-          job_pop[k]    = 1'b1;
-          offset_nxt[k] = '0;
+    for (int k = 0; k < EXPANDERS; k++) begin
+      logic [LIST_BANKS-1:0] blocked;
+      logic [LIST_BANKS-1:0] open;
+      logic                  reach;
+      blocked = '0;
+      for (int other = 0; other < EXPANDERS; other++) begin
+        if (rank(EXPANDER_W'(other), first_r) < rank(EXPANDER_W'(k), first_r)) begin
+          blocked = blocked | request[other];
         end
       end
 
-      // Send the packet marker down every lane with the last words of the packet
-      all_markers = 1'b1;
-      for (int e = 0; e < EXPANDERS; e++) begin
-        if (!(job_valid[e] && job_head[e].marker && offset_nxt[e] == job_head[e].count)) begin
-          all_markers = 1'b0;
+      // Walk the run from its first bank, stopping at the first blocked one
+      reach = issue_run && job_valid[k];
+      for (int step = 0; step < LIST_BANKS; step++) begin
+        reach = reach && RUN_W'(step) < run[k]
+             && !blocked[LIST_BANK_W'(walk_bank[k]+LIST_BANK_W'(step))];
+        open[step] = reach;
+      end
+      for (int bank = 0; bank < LIST_BANKS; bank++) begin
+        grant[k][bank] = open[LIST_BANK_W'(LIST_BANK_W'(bank)-walk_bank[k])];
+      end
+      granted[k] = run_length(open);
+    end
+  end
+
+  // Place the granted words on their banks
+  always_comb begin
+    issue = '0;
+    for (int k = 0; k < EXPANDERS; k++) begin
+      for (int bank = 0; bank < LIST_BANKS; bank++) begin
+        if (grant[k][bank]) begin
+          issue[bank].valid = 1'b1;
+          issue[bank].bank = job_head[k].bank;
+          issue[bank].row = LIST_BANK_W'(bank) >= walk_bank[k] ? walk_row[k] : walk_row[k] + 1'b1;
+          issue[bank].end_pos = job_head[k].end_pos;
         end
       end
-      if (all_markers) begin
-        for (int bank = 0; bank < LIST_BANKS; bank++) begin
-          issue[bank].marker = 1'b1;
-        end
-        for (int e = 0; e < EXPANDERS; e++) begin
-          job_pop[e]    = 1'b1;
-          offset_nxt[e] = '0;
-        end
+    end
+  end
+
+  // Advance each job, and send the packet marker once every expander has finished it
+  always_comb begin
+    logic [RUN_W-1:0] sum;
+    all_markers = issue_run;
+    for (int k = 0; k < EXPANDERS; k++) begin
+      sum              = RUN_W'(walk_bank[k]) + granted[k];
+      next_bank_nxt[k] = sum[LIST_BANK_W-1:0];
+      next_row_nxt[k]  = sum[LIST_BANK_W] ? walk_row[k] + 1'b1 : walk_row[k];
+      left_nxt[k]      = walk_left[k] - LIST_COUNT_W'(granted[k]);
+      job_done[k]      = job_valid[k] && left_nxt[k] == '0;
+      if (!(job_done[k] && job_head[k].marker)) begin
+        all_markers = 1'b0;
       end
+    end
+    for (int k = 0; k < EXPANDERS; k++) begin
+      job_pop[k]     = issue_run && job_done[k] && (!job_head[k].marker || all_markers);
+      started_nxt[k] = job_valid[k] && issue_run ? !job_pop[k] : started_r[k];
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      offset_r <= '0;
-      first_r  <= 1'b0;
+      started_r <= '0;
+      first_r   <= '0;
     end else begin
-      offset_r <= offset_nxt;
-      first_r  <= !first_r;
+      started_r <= started_nxt;
+      first_r   <= first_r == EXPANDER_W'(EXPANDERS - 1) ? '0 : first_r + 1'b1;
     end
   end
 
-  // Read the rule-list banks
+  always_ff @(posedge i_clk) begin
+    for (int k = 0; k < EXPANDERS; k++) begin
+      if (job_valid[k] && issue_run) begin
+        next_bank_r[k] <= next_bank_nxt[k];
+        next_row_r[k]  <= next_row_nxt[k];
+        left_r[k]      <= left_nxt[k];
+      end
+    end
+  end
+
+  // A marker with no word in this cycle or the one before goes straight to the lanes,
+  // so a packet without events does not pay for the issue register
+  assign direct_marker = all_markers && issue == '0 && !issue_r[0].marker;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      issue_r <= '0;
+      lane_r  <= '0;
+    end else if (i_list_read) begin
+      lane_r <= '0;
+    end else begin
+      for (int bank = 0; bank < LIST_BANKS; bank++) begin
+        issue_r[bank]        <= issue[bank];
+        issue_r[bank].marker <= all_markers && !direct_marker;
+        lane_r[bank]         <= issue_r[bank];
+        lane_r[bank].marker  <= issue_r[bank].marker || direct_marker;
+      end
+    end
+  end
+
+  // Read the rule-list banks from the issue register, writes registered per bank
   for (genvar bank = 0; bank < LIST_BANKS; bank++) begin : g_list
-    logic                   read;
-    logic [LIST_ADDR_W-1:0] raddr;
-    assign read  = issue[bank].valid || (i_list_read && i_list_bank == LIST_BANK_W'(bank));
-    assign raddr = i_list_read ? i_list_addr : {issue[bank].bank, issue[bank].row};
+    logic                         read;
+    logic       [LIST_ADDR_W-1:0] raddr;
+    logic                         write_r;
+    logic       [LIST_ADDR_W-1:0] write_addr_r;
+    list_word_t                   write_data_r;
+
+    (* keep *)
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        write_r <= 1'b0;
+      end else begin
+        write_r <= i_list_write && i_list_bank == LIST_BANK_W'(bank);
+      end
+    end
+
+    (* keep *)
+    always_ff @(posedge i_clk) begin
+      if (i_list_write && i_list_bank == LIST_BANK_W'(bank)) begin
+        write_addr_r <= i_list_addr;
+        write_data_r <= i_list_data;
+      end
+    end
+
+    assign read  = i_list_read ? i_list_bank == LIST_BANK_W'(bank) : issue_r[bank].valid;
+    assign raddr = i_list_read ? i_list_addr : {issue_r[bank].bank, issue_r[bank].row};
 
     thr_ram_1r1w #(
         .DEPTH(2 * LIST_ROWS),
         .WIDTH($bits(list_word_t))
     ) u_list (
         .i_clk  (i_clk),
-        .i_write(i_list_write && i_list_bank == LIST_BANK_W'(bank)),
-        .i_waddr(i_list_addr),
-        .i_wdata(i_list_data),
+        .i_write(write_r),
+        .i_waddr(write_addr_r),
+        .i_wdata(write_data_r),
         .i_read (read),
         .i_raddr(raddr),
         .o_rdata(list_rdata[bank])
     );
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      lane_r <= '0;
-    end else begin
-      lane_r <= issue;
-    end
   end
 
   assign o_lane      = lane_r;
@@ -258,6 +428,7 @@ module thr_correlator_walker
   // verilog_format: off
 `ifndef SYNTHESIS
   int jobs_r[EXPANDERS];
+  logic [LIST_BANKS-1:0] granted_banks;
 
   // Count lookups not yet walked, apart from the job queues
   always_ff @(posedge i_clk) begin
@@ -270,14 +441,41 @@ module thr_correlator_walker
     end
   end
 
+  // Collect the banks granted to all expanders
+  always_comb begin
+    granted_banks = '0;
+    for (int k = 0; k < EXPANDERS; k++) begin
+      granted_banks = granted_banks | grant[k];
+    end
+  end
+
   for (genvar k = 0; k < EXPANDERS; k++) begin : g_checks
     a_job_no_loss :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         jobs_r[k] == int'(e1_valid_r[k]) + int'(job_count[k]));
+    a_grant_in_run :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (grant[k] & ~request[k]) == '0 && 32'(granted[k]) <= 32'(walk_left[k]));
+    a_started_valid :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        started_r[k] |-> job_valid[k]);
+    a_e1_not_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        e1_valid_r[k] |-> job_ready[k]);
+    if (k < SHORT_EXPANDERS) begin : g_short_only
+      a_short_events :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          queue_valid[k] && queue_head[k].valid
+          |-> 32'(queue_head[k].event_data.string_id) >= SHORT_ID_BASE);
+    end
   end
-  a_offset_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      job_valid[0] |-> offset_r[0] <= job_head[0].count);
+
+  a_one_grant_per_bank : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      $countones(granted_banks) == $countones(grant));
+  a_highest_progress : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      issue_run && job_valid[first_r] && walk_left[first_r] != '0 |-> granted[first_r] != '0);
+  a_no_read_during_issue : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_list_read |-> issue == '0 && !all_markers);
 `endif
   // verilog_format: on
 
