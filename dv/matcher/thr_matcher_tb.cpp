@@ -5,6 +5,7 @@
 #include <cstdio>
 #include <cstdlib>
 #include <deque>
+#include <functional>
 #include <map>
 #include <memory>
 #include <random>
@@ -412,6 +413,7 @@ class Bench {
 
   // Run until everything queued is done
   void drain(uint64_t limit = kWatchdog) {
+    if (hung_) return;
     uint64_t last_progress = cycle_;
     size_t progress = 0;
     while (!idle()) {
@@ -422,6 +424,7 @@ class Bench {
       }
       if (cycle_ - last_progress > limit) {
         fail("watchdog: no progress for " + std::to_string(limit) + " cycles");
+        hung_ = true;
         return;
       }
       tick();
@@ -435,6 +438,7 @@ class Bench {
 
   int failures() const { return failures_; }
   int checks() const { return checks_; }
+  bool hung() const { return hung_; }
 
   Pace desc_pace, payload_pace, short_pace, cand_pace, read_pace, write_pace;
   int rsp_latency_max = 6;
@@ -747,6 +751,7 @@ class Bench {
   uint64_t cycle_ = 0;
   int failures_ = 0;
   int checks_ = 0;
+  bool hung_ = false;
 
   Bank banks_[2];
   std::vector<TailRec> tails_dut_;
@@ -829,6 +834,7 @@ int pick_length(std::mt19937_64& rng) {
 struct Result {
   int passed = 0;
   int failed = 0;
+  bool hung = false;
 };
 
 void report(Result& result, const char* name, Bench& bench) {
@@ -844,6 +850,7 @@ void report(Result& result, const char* name, Bench& bench) {
          bench.failures(), (unsigned long long)bench.cycle());
   fflush(stdout);
   (ok ? result.passed : result.failed)++;
+  result.hung |= bench.hung();
 }
 
 void random_paces(Bench& bench) {
@@ -1023,13 +1030,25 @@ int main(int argc, char** argv) {
     printf("%d passed, %d failed\n", result.passed, result.failed);
     return result.failed == 0 ? 0 : 1;
   }
-  run_traffic(result, "no tails", seed * 100 + 1, 400, 16, false, false);
-  run_traffic(result, "tails", seed * 100 + 2, 1500, 4, true, false);
-  run_traffic(result, "tails, many entries", seed * 100 + 3, 800, 64, true, false);
-  run_traffic(result, "swaps", seed * 100 + 4, 1500, 4, true, true);
-  run_flows(result, seed * 100 + 7, kCacheEntries, quick ? 1000 : 4000, 4);
-  run_all_hits(result, seed * 100 + 5);
-  run_full(result, seed * 100 + 6, quick ? 100000 : 1000000);
+  const std::vector<std::function<void()>> runs = {
+      [&] { run_traffic(result, "no tails", seed * 100 + 1, 400, 16, false, false); },
+      [&] { run_traffic(result, "tails", seed * 100 + 2, 1500, 4, true, false); },
+      [&] { run_traffic(result, "tails, many entries", seed * 100 + 3, 800, 64, true, false); },
+      [&] { run_traffic(result, "swaps", seed * 100 + 4, 1500, 4, true, true); },
+      [&] { run_flows(result, seed * 100 + 7, kCacheEntries, quick ? 1000 : 4000, 4); },
+      [&] { run_all_hits(result, seed * 100 + 5); },
+      [&] { run_full(result, seed * 100 + 6, quick ? 100000 : 1000000); },
+  };
+
+  // Stop at the first hang, because every later run would wait out its own watchdog
+  for (size_t i = 0; i < runs.size(); i++) {
+    runs[i]();
+    if (result.hung) {
+      printf("stopping after a hang, %zu runs not started\n", runs.size() - i - 1);
+      result.failed += (int)(runs.size() - i - 1);
+      break;
+    }
+  }
   printf("%d passed, %d failed\n", result.passed, result.failed);
   return result.failed == 0 ? 0 : 1;
 }

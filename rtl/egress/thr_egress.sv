@@ -57,12 +57,18 @@ module thr_egress
   logic                               beat_ready;
   frame_beat_t                        beat;
   logic                               verdict_room;
+  logic                               verdict_in;
+  logic                               verdict_bypass;
+  logic                               queued_valid;
+  logic                               queued_take;
+  verdict_t                           queued_verdict;
+  logic                               verdict_head_free;
   logic                               verdict_valid;
   logic                               verdict_take;
   verdict_t                           verdict;
-  /* verilator lint_off UNUSEDSIGNAL */
+  logic                               verdict_head_valid_r;
+  verdict_t                           verdict_head_r;
   logic         [VERDICT_COUNT_W-1:0] verdict_count;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic                               join_valid;
   logic                               out_ready;
   egress_word_t                       join_word;
@@ -111,24 +117,48 @@ module thr_egress
       .o_count(buffer_count)
   );
 
-  // Verdict queue
+  // Verdict queue. A verdict that finds the queue empty goes straight to the
+  // head register, to save the RAM's write-to-read cycles on every frame
+  // that waits for its verdict.
+  assign o_verdict_ready = verdict_room && i_rst_n;
+  assign o_credit_return = i_verdict_valid && o_verdict_ready;
+  assign verdict_in = o_credit_return;
+  assign verdict_head_free = !verdict_head_valid_r || verdict_take;
+  assign verdict_bypass = verdict_in && verdict_count == '0 && verdict_head_free;
+  assign queued_take = queued_valid && verdict_head_free;
+
   thr_fifo #(
       .DEPTH(EGRESS_PKTS),
       .WIDTH(VERDICT_W)
   ) u_verdicts (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(i_verdict_valid && i_rst_n),
+      .i_valid(verdict_in && !verdict_bypass),
       .o_ready(verdict_room),
       .i_data (i_verdict),
-      .o_valid(verdict_valid),
-      .i_ready(verdict_take),
-      .o_data (verdict),
+      .o_valid(queued_valid),
+      .i_ready(queued_take),
+      .o_data (queued_verdict),
       .o_count(verdict_count)
   );
 
-  assign o_verdict_ready = verdict_room && i_rst_n;
-  assign o_credit_return = i_verdict_valid && o_verdict_ready;
+  // Refill the head from the queue, or from the input when the queue is empty
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      verdict_head_valid_r <= 1'b0;
+    end else if (verdict_head_free) begin
+      verdict_head_valid_r <= queued_valid || verdict_bypass;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (verdict_head_free) begin
+      verdict_head_r <= queued_valid ? queued_verdict : i_verdict;
+    end
+  end
+
+  assign verdict_valid = verdict_head_valid_r;
+  assign verdict = verdict_head_r;
 
   // Release beats only behind their verdict
   assign join_valid = beat_valid && verdict_valid;
@@ -254,6 +284,59 @@ module thr_egress
   a_user_between :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_m_axis_tvalid && !o_m_axis_tlast |-> o_m_axis_tuser[EGRESS_USER_W-1:1] == '0);
+
+  a_bypass_empty_queue :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    verdict_bypass |-> verdict_count == '0 && !queued_valid);
 `endif
+
+  // Order, verdict and progress checks against reference queues
+  // verilog_format: off
+`ifndef SYNTHESIS
+  frame_beat_t beats_q[$];
+  verdict_t verdicts_q[$];
+  frame_beat_t beat_expected;
+  verdict_t verdict_expected;
+  logic beat_expected_valid;
+  logic verdict_expected_valid;
+
+  always_comb begin
+    beat_expected_valid = beats_q.size() != 0;
+    beat_expected = beat_expected_valid ? beats_q[0] : '0;
+    verdict_expected_valid = verdicts_q.size() != 0;
+    verdict_expected = verdict_expected_valid ? verdicts_q[0] : '0;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      beats_q.delete();
+      verdicts_q.delete();
+    end else begin
+      if (beat_sent && beat_expected_valid) void'(beats_q.pop_front());
+      if (pkt_sent && verdict_expected_valid) void'(verdicts_q.pop_front());
+      if (frame_write) beats_q.push_back(stored_beat);
+      if (o_credit_return) verdicts_q.push_back(i_verdict);
+    end
+  end
+
+  a_beat_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    beat_sent |-> beat_expected_valid && out_word.data == beat_expected.data
+      && out_word.keep == beat_expected.keep && out_word.last == beat_expected.last
+      && out_word.user[0] == beat_expected.mac_error);
+
+  a_verdict_of_frame :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    pkt_sent |-> verdict_expected_valid && sent_verdict == verdict_expected);
+
+  a_verdicts_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    32'(verdict_count) <= EGRESS_PKTS);
+
+  a_head_moves :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    beat_valid && verdict_valid && !(o_m_axis_tvalid && !i_m_axis_tready) |=> o_m_axis_tvalid);
+`endif
+  // verilog_format: on
 
 endmodule

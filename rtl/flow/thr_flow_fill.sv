@@ -246,4 +246,15 @@ module thr_flow_fill
 `endif
   // verilog_format: on
 
+  // Read slot ownership
+  // verilog_format: off
+`ifndef SYNTHESIS
+  for (genvar s = 0; s < READ_SLOTS; s++) begin : g_slot_checks
+    a_slot_owner_kept :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      slot_busy_r[s] |=> !slot_busy_r[s] || $stable(slot_entry_r[s]));
+  end
+`endif
+  // verilog_format: on
+
 endmodule

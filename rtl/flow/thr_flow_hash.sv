@@ -38,6 +38,29 @@ module thr_flow_hash
     return crc;
   endfunction
 
+  // Column of message bits that feed each CRC bit of one half. The CRC is linear,
+  // so each bit is the parity of its masked message bits, a flat XOR tree rather
+  // than the bit-serial chain of the loop above.
+  typedef logic [31:0][KEY_BYTES*8-1:0] crc_matrix_t;
+
+  function automatic crc_matrix_t crc_columns(int first, int last);
+    crc_matrix_t columns;
+    logic [31:0] crc;
+    for (int b = 0; b < 32; b++) begin
+      columns[b] = '0;
+    end
+    for (int i = 8 * first; i < 8 * last; i++) begin
+      crc = crc_part(32'h0, (KEY_BYTES * 8)'(1) << i, first, last);
+      for (int b = 0; b < 32; b++) begin
+        columns[b][i] = crc[b];
+      end
+    end
+    return columns;
+  endfunction
+
+  localparam crc_matrix_t COLUMNS_A = crc_columns(0, SPLIT_BYTE);
+  localparam crc_matrix_t COLUMNS_B = crc_columns(SPLIT_BYTE, KEY_BYTES);
+
   // The CRC is linear, so the two halves are hashed apart and folded with the
   // constant that the initial value and final inversion contribute.
   localparam logic [31:0] CRC_CONST = ~crc_part(32'hFFFFFFFF, '0, 0, 0);
@@ -113,8 +136,10 @@ module thr_flow_hash
   always_ff @(posedge i_clk) begin
     if (stage1_load && i_valid) begin
       stage1_pkt_r <= pkt;
-      part_a_r     <= crc_part(32'h0, msg, 0, SPLIT_BYTE);
-      part_b_r     <= crc_part(32'h0, msg, SPLIT_BYTE, KEY_BYTES);
+      for (int b = 0; b < 32; b++) begin
+        part_a_r[b] <= ^(msg & COLUMNS_A[b]);
+        part_b_r[b] <= ^(msg & COLUMNS_B[b]);
+      end
     end
   end
 

@@ -348,4 +348,23 @@ module thr_flow_lookup
 `endif
   // verilog_format: on
 
+  // Cache ownership and write-back order
+  // verilog_format: off
+`ifndef SYNTHESIS
+  logic read_behind_write;
+
+  always_comb begin
+    read_behind_write = 1'b0;
+    for (int k = 0; k < WB_TAGS; k++) begin
+      if (i_tag_valid[k] && i_tag_index[k] == o_read_index && !(i_tag_pop && i_tag_pop_slot == WB_TAG_W'(k))) begin
+        read_behind_write = 1'b1;
+      end
+    end
+  end
+
+  a_read_after_write_back :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_read_valid |-> !read_behind_write);
+`endif
+  // verilog_format: on
+
 endmodule

@@ -50,6 +50,8 @@ module thr_flow_resolve
   logic head_valid_r;
   resolve_pkt_t head_r;
   logic head_go;
+  logic head_load;
+  logic queue_bypass;
 
   logic check_valid_r;
   logic check_first_r;
@@ -78,14 +80,18 @@ module thr_flow_resolve
   logic write_prev_valid_r;
   ctx_write_t write_prev_r;
 
-  // Queue packets from lookup
+  // Queue packets from lookup. A packet that finds the queue empty and the
+  // head stage free goes straight to the head stage, to save the RAM's
+  // write-to-read cycles on the descriptor path.
+  assign queue_bypass = i_push_valid && queue_count == '0 && head_load;
+
   thr_fifo #(
       .DEPTH(RESOLVE_DEPTH),
       .WIDTH($bits(resolve_pkt_t))
   ) u_queue (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(i_push_valid),
+      .i_valid(i_push_valid && !queue_bypass),
       .o_ready(o_push_ready),
       .i_data (i_push),
       .o_valid(queue_valid),
@@ -99,21 +105,24 @@ module thr_flow_resolve
   // Hold the head packet until its entry is filled
   assign head_go = head_valid_r && (!head_r.pkt.has_context || i_entry_valid[head_r.entry])
       && !i_read_blocked && (!check_valid_r || check_go);
-  assign queue_pop = queue_valid && (!head_valid_r || head_go);
+  assign head_load = !head_valid_r || head_go;
+  assign queue_pop = queue_valid && head_load;
   assign o_read_valid = head_go && head_r.pkt.has_context;
   assign o_read_entry = head_r.entry;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       head_valid_r <= 1'b0;
-    end else if (!head_valid_r || head_go) begin
-      head_valid_r <= queue_valid;
+    end else if (head_load) begin
+      head_valid_r <= queue_valid || queue_bypass;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (queue_pop) begin
       head_r <= queue_head;
+    end else if (queue_bypass) begin
+      head_r <= i_push;
     end
   end
 
@@ -304,6 +313,10 @@ module thr_flow_resolve
   a_entry_filled :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_read_valid |-> i_entry_valid[o_read_entry]);
+
+  a_bypass_empty_queue :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    queue_bypass |-> o_push_ready && !queue_valid);
 
   a_desc_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

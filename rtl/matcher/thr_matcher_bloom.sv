@@ -32,6 +32,7 @@ module thr_matcher_bloom
   logic [DATA_W-1:0] data_r;
   logic [BLOOM_CLASSES-1:0][BEAT_BYTES-1:0] end_valid_r;
   bit_index_t bit_index_r;
+  logic [BLOOM_CLASSES-1:0][BLOOM_HASHES-1:0][BEAT_BYTES-1:0] table_bit;
   logic [BLOOM_CLASSES-1:0][BEAT_BYTES-1:0] hits;
   logic lookup;
 
@@ -122,7 +123,7 @@ module thr_matcher_bloom
       for (int o = 0; o < BEAT_BYTES; o++) begin
         hits[c][o] = end_valid_r[c][o];
         for (int h = 0; h < BLOOM_HASHES; h++) begin
-          hits[c][o] &= rdata[meta_r.gen[0]][c][h][o][bit_index_r[c][h][o]];
+          hits[c][o] &= table_bit[c][h][o];
         end
       end
     end
@@ -171,7 +172,7 @@ module thr_matcher_bloom
         for (int c = 0; c < BLOOM_CLASSES; c++) begin
           for (int h = 0; h < BLOOM_HASHES; h++) begin
             if (read_table_r == 4'(c * BLOOM_HASHES + h)) begin
-              rdata_r <= rdata[read_bank_r][c][h][0];
+              rdata_r <= read_bank_r ? rdata[1][c][h][0] : rdata[0][c][h][0];
             end
           end
         end
@@ -181,6 +182,19 @@ module thr_matcher_bloom
 
   assign o_table_ack   = ack_r;
   assign o_table_rdata = TABLE_DATA_W'(rdata_r);
+
+  // Select each table's bit from the beat's bank. Each word is picked on
+  // its own, because an index into the whole array costs the front end a
+  // copy of every table output per lookup.
+  for (genvar c = 0; c < BLOOM_CLASSES; c++) begin : g_pick_class
+    for (genvar h = 0; h < BLOOM_HASHES; h++) begin : g_pick_hash
+      for (genvar o = 0; o < BEAT_BYTES; o++) begin : g_pick_offset
+        logic [BLOOM_WORD_BITS-1:0] word;
+        assign word = meta_r.gen[0] ? rdata[1][c][h][o] : rdata[0][c][h][o];
+        assign table_bit[c][h][o] = word[bit_index_r[c][h][o]];
+      end
+    end
+  end
 
   // verilog_format: off
 `ifndef SYNTHESIS

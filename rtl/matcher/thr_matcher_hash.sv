@@ -1,4 +1,4 @@
-// Matcher H3 hash stages
+// Matcher H3 hash stage
 
 module thr_matcher_hash
   import thr_pkg::*;
@@ -24,27 +24,24 @@ module thr_matcher_hash
   localparam int SEED_INDEX_W = $clog2(SEEDS);
 
   typedef logic [BLOOM_CLASSES-1:0][BLOOM_HASHES-1:0][BEAT_BYTES-1:0][HASH_GROUPS-1:0][BLOOM_HASH_W-1:0] partial_t;
+  typedef logic [BLOOM_CLASSES-1:0][BLOOM_HASHES-1:0][BEAT_BYTES-1:0][BLOOM_HASH_W-1:0] hash_set_t;
 
-  logic       [BLOOM_HASH_W-1:0] seeds_r       [    2] [SEEDS];
-  logic       [BLOOM_HASH_W-1:0] seeds         [SEEDS];
-  partial_t                      partial;
-  partial_t                      partial_r;
-  logic                          stage_valid_r;
-  work_beat_t                    stage_r;
-  hash_beat_t                    beat;
+  logic       [1:0][SEEDS-1:0][BLOOM_HASH_W-1:0] seeds_r;
+  logic       [SEEDS-1:0][BLOOM_HASH_W-1:0]      seeds;
+  partial_t                                      partial;
+  hash_set_t                                     folded;
+  hash_beat_t                                    beat;
 
-  logic                          req_owned;
-  logic                          ack_r;
-  logic       [BLOOM_HASH_W-1:0] rdata_r;
+  logic                                          req_owned;
+  logic                                          seed_write;
+  logic                                          ack_r;
+  logic       [BLOOM_HASH_W-1:0]                 rdata_r;
 
   // Pick the seeds of the beat's bank
-  for (genvar i = 0; i < SEEDS; i++) begin : g_seed
-    assign seeds[i] = seeds_r[i_beat.meta.gen[0]][i];
-  end
+  assign seeds = i_beat.meta.gen[0] ? seeds_r[1] : seeds_r[0];
 
   // XOR the seed rows of each four-byte group. Each hash bit is the parity of the
-  // window bits ANDed with one column of seed bits, which keeps every group a
-  // balanced tree of 32 inputs.
+  // window bits ANDed with one column of seed bits.
   for (genvar c = 0; c < BLOOM_CLASSES; c++) begin : g_class
     for (genvar h = 0; h < BLOOM_HASHES; h++) begin : g_hash
       for (genvar k = 0; k < BLOOM_HASH_W; k++) begin : g_bit
@@ -72,43 +69,36 @@ module thr_matcher_hash
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      stage_valid_r <= 1'b0;
-    end else if (i_advance) begin
-      stage_valid_r <= i_beat_valid;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (i_advance) begin
-      stage_r   <= i_beat;
-      partial_r <= partial;
-    end
-  end
-
-  // Fold the groups into the hash values
-  always_comb begin
-    beat           = '0;
-    beat.meta      = stage_r.meta;
-    beat.data      = stage_r.span[SPAN_W-1-:DATA_W];
-    beat.end_valid = stage_r.end_valid;
-    for (int c = 0; c < BLOOM_CLASSES; c++) begin
-      for (int h = 0; h < BLOOM_HASHES; h++) begin
-        for (int o = 0; o < BEAT_BYTES; o++) begin
+  // Fold the groups into the hash values in the same cycle, at most seven
+  // XOR levels for the 16-byte class. Each value is folded in its own block,
+  // because a loop over the whole beat costs the front end a copy of the beat
+  // per step.
+  for (genvar c = 0; c < BLOOM_CLASSES; c++) begin : g_fold_class
+    for (genvar h = 0; h < BLOOM_HASHES; h++) begin : g_fold_hash
+      for (genvar o = 0; o < BEAT_BYTES; o++) begin : g_fold_offset
+        always_comb begin
+          folded[c][h][o] = '0;
           for (int g = 0; g < HASH_GROUPS; g++) begin
-            beat.hash[c][h][o] ^= partial_r[c][h][o][g];
+            folded[c][h][o] ^= partial[c][h][o][g];
           end
         end
       end
     end
   end
 
+  always_comb begin
+    beat           = '0;
+    beat.meta      = i_beat.meta;
+    beat.data      = i_beat.span[SPAN_W-1-:DATA_W];
+    beat.end_valid = i_beat.end_valid;
+    beat.hash      = folded;
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_beat_valid <= 1'b0;
     end else if (i_advance) begin
-      o_beat_valid <= stage_valid_r;
+      o_beat_valid <= i_beat_valid;
     end
   end
 
@@ -118,17 +108,23 @@ module thr_matcher_hash
     end
   end
 
-  // Stage fields the hash stages do not pass on
-  logic unused_stage;
-  assign unused_stage = ^{stage_r.span[SPAN_W-DATA_W-1:0], stage_r.short_valid};
+  // Beat field the hash stage does not pass on
+  logic unused_beat;
+  assign unused_beat = ^i_beat.short_valid;
 
   // Serve the seed table
-  assign req_owned = i_table_req_valid && i_table_req.table_id == TABLE_H3_SEED;
+  assign req_owned  = i_table_req_valid && i_table_req.table_id == TABLE_H3_SEED;
+  assign seed_write = req_owned && i_table_req.write;
 
-  always_ff @(posedge i_clk) begin
-    if (req_owned && i_table_req.write) begin
-      seeds_r[i_table_req.bank][i_table_req.index[SEED_INDEX_W-1:0]] <=
-          i_table_req.data[BLOOM_HASH_W-1:0];
+  // Write one seed row, decoded per row to keep the write logic flat
+  for (genvar bank = 0; bank < 2; bank++) begin : g_seed_bank
+    for (genvar i = 0; i < SEEDS; i++) begin : g_seed_row
+      always_ff @(posedge i_clk) begin
+        if (seed_write && i_table_req.bank == 1'(bank)
+            && i_table_req.index[SEED_INDEX_W-1:0] == SEED_INDEX_W'(i)) begin
+          seeds_r[bank][i] <= i_table_req.data[BLOOM_HASH_W-1:0];
+        end
+      end
     end
   end
 

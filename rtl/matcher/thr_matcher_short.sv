@@ -41,7 +41,7 @@ module thr_matcher_short
 
   localparam int EVENT_QUEUE = 8;
 
-  short_entry_t                                             entries_r     [2][SHORT_ENTRIES];
+  short_entry_t [1:0][SHORT_ENTRIES-1:0]                  entries_r;
   logic         [        SHORT_ENTRIES-1:0][BEAT_BYTES-1:0] found;
   logic         [        SHORT_ENTRIES-1:0][BEAT_BYTES-1:0] found_r;
   logic                                                     stage_valid_r;
@@ -59,6 +59,8 @@ module thr_matcher_short
   logic         [$clog2(EVENT_QUEUE+1)-1:0]                 queue_count;
   logic                                                     load;
   logic         [        SHORT_ENTRIES-1:0]                 unused_hi;
+  logic         [        SHORT_ENTRIES-1:0][     POS_W-1:0] stage_hi;
+  logic                                                     entry_write;
 
   logic                                                     hold_r;
   logic         [        SHORT_ENTRIES-1:0]                 pending_r;
@@ -75,29 +77,43 @@ module thr_matcher_short
   logic                                                     ack_r;
   logic         [                     63:0]                 rdata_r;
 
-  // Compare every entry at every end position from its lower bound on
-  always_comb begin
-    for (int n = 0; n < SHORT_ENTRIES; n++) begin
-      short_entry_t entry;
-      logic signed [DIFF_W-1:0] lo_offset;
-      entry = entries_r[i_beat.meta.gen[0]][n];
-      lo_offset = DIFF_W'(signed'({1'b0, entry.lo})) - DIFF_W'(i_beat.meta.base);
-      unused_hi[n] = ^entry.hi;
-      for (int o = 0; o < BEAT_BYTES; o++) begin
-        logic match;
-        case (entry.len)
-          2'd1: match = i_beat.short_valid[0][o];
-          2'd2: match = i_beat.short_valid[1][o];
-          2'd3: match = i_beat.short_valid[2][o];
-          default: match = 1'b0;
-        endcase
-        for (int j = 0; j < SHORT_MAX_LEN; j++) begin
-          if (j < 32'(entry.len)) begin
-            match &= i_beat.span[8*(o+WINDOW_MAX-32'(entry.len)+j)+:8] == entry.bytes[j];
+  // Compare every entry at every end position from its lower bound on. Each
+  // length is compared at fixed byte positions and then picked by the entry's
+  // length, because a byte select that moves with the length costs a shifter
+  // per byte.
+  for (genvar n = 0; n < SHORT_ENTRIES; n++) begin : g_compare
+    short_entry_t             entry;
+    logic signed [DIFF_W-1:0] lo_offset;
+
+    assign entry = i_beat.meta.gen[0] ? entries_r[1][n] : entries_r[0][n];
+    assign lo_offset = DIFF_W'(signed'({1'b0, entry.lo})) - DIFF_W'(i_beat.meta.base);
+    assign unused_hi[n] = ^entry.hi;
+    assign stage_hi[n] = meta_r.gen[0] ? entries_r[1][n].hi : entries_r[0][n].hi;
+
+    for (genvar o = 0; o < BEAT_BYTES; o++) begin : g_offset
+      logic [SHORT_MAX_LEN-1:0] by_len;
+      logic                     match;
+
+      // Match every length that ends here
+      always_comb begin
+        for (int l = 0; l < SHORT_MAX_LEN; l++) begin
+          by_len[l] = i_beat.short_valid[l][o];
+          for (int j = 0; j <= l; j++) begin
+            by_len[l] &= i_beat.span[8*(o+WINDOW_MAX-1-l+j)+:8] == entry.bytes[j];
           end
         end
-        found[n][o] = match && DIFF_W'(o) >= lo_offset;
       end
+
+      always_comb begin
+        case (entry.len)
+          2'd1: match = by_len[0];
+          2'd2: match = by_len[1];
+          2'd3: match = by_len[2];
+          default: match = 1'b0;
+        endcase
+      end
+
+      assign found[n][o] = match && DIFF_W'(o) >= lo_offset;
     end
   end
 
@@ -129,7 +145,7 @@ module thr_matcher_short
         end
       end
       event_pos[n] = POS_W'(meta_r.base) + POS_W'(first_offset);
-      event_valid[n] = !done && |found_r[n] && event_pos[n] <= entries_r[meta_r.gen[0]][n].hi;
+      event_valid[n] = !done && |found_r[n] && event_pos[n] <= stage_hi[n];
       done_nxt[n] = done || |found_r[n];
     end
   end
@@ -251,14 +267,22 @@ module thr_matcher_short
   // Serve the short-string table
   assign req_owned = i_table_req_valid && i_table_req.table_id == TABLE_SHORT;
 
-  always_ff @(posedge i_clk) begin
-    if (req_owned && i_table_req.write) begin
-      entries_r[i_table_req.bank][i_table_req.index[SHORT_W-1:0]] <= '{
-          bytes: i_table_req.data[23:0],
-          len: i_table_req.data[25:24],
-          lo: i_table_req.data[32+:POS_W],
-          hi: i_table_req.data[48+:POS_W]
-      };
+  assign entry_write = req_owned && i_table_req.write;
+
+  // Write one entry, decoded per entry to keep the reads at fixed positions
+  for (genvar bank = 0; bank < 2; bank++) begin : g_entry_bank
+    for (genvar n = 0; n < SHORT_ENTRIES; n++) begin : g_entry
+      always_ff @(posedge i_clk) begin
+        if (entry_write && i_table_req.bank == 1'(bank)
+            && i_table_req.index[SHORT_W-1:0] == SHORT_W'(n)) begin
+          entries_r[bank][n] <= '{
+              bytes: i_table_req.data[23:0],
+              len: i_table_req.data[25:24],
+              lo: i_table_req.data[32+:POS_W],
+              hi: i_table_req.data[48+:POS_W]
+          };
+        end
+      end
     end
   end
 
@@ -268,7 +292,12 @@ module thr_matcher_short
       rdata_r <= '0;
     end else begin
       short_entry_t entry;
-      entry = entries_r[i_table_req.bank][i_table_req.index[SHORT_W-1:0]];
+      entry = '0;
+      for (int n = 0; n < SHORT_ENTRIES; n++) begin
+        if (i_table_req.index[SHORT_W-1:0] == SHORT_W'(n)) begin
+          entry = i_table_req.bank ? entries_r[1][n] : entries_r[0][n];
+        end
+      end
       ack_r   <= req_owned;
       rdata_r <= '0;
       if (req_owned && !i_table_req.write) begin

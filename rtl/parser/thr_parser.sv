@@ -249,9 +249,13 @@ module thr_parser
       .o_headers_cut    (extract_headers_cut)
   );
 
-  // Header records
+  // Header records. A record that finds the queue empty is offered in the
+  // cycle it is extracted, and queued only if a channel does not take it.
   logic header_in_ready;
   logic header_valid;
+  header_rec_t header_head;
+  logic header_direct;
+  logic header_present;
   logic class_done_r;
   logic flow_done_r;
   logic class_take;
@@ -263,21 +267,25 @@ module thr_parser
   ) u_header_fifo (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(extract_valid),
+      .i_valid(extract_valid && !(header_direct && header_retire)),
       .o_ready(header_in_ready),
       .i_data (extract_header),
       .o_valid(header_valid),
       .i_ready(header_retire),
-      .o_data (o_header),
+      .o_data (header_head),
       .o_count(header_count)
   );
 
+  assign header_direct = extract_valid && header_count == '0;
+  assign header_present = header_valid || header_direct;
+  assign o_header = header_valid ? header_head : extract_header;
+
   // Retire a record once both channels took it
-  assign o_class_header_valid = i_rst_n && header_valid && !class_done_r;
-  assign o_flow_header_valid = i_rst_n && header_valid && !flow_done_r;
+  assign o_class_header_valid = i_rst_n && header_present && !class_done_r;
+  assign o_flow_header_valid = i_rst_n && header_present && !flow_done_r;
   assign class_take = o_class_header_valid && i_class_header_ready;
   assign flow_take = o_flow_header_valid && i_flow_header_ready;
-  assign header_retire = header_valid && (class_done_r || class_take) && (flow_done_r || flow_take);
+  assign header_retire = header_present && (class_done_r || class_take) && (flow_done_r || flow_take);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
