@@ -7,6 +7,13 @@ enabled=${MUTANTS_ENABLED:-dv/mutants/enabled}
 out=${MUTANTS_BUILD:-build/mutants}
 jobs=${MUTANTS_JOBS:-$(($(nproc) / 2 > 0 ? $(nproc) / 2 : 1))}
 mkdir -p "$out"
+root=$(pwd)
+
+# Share compiled testbench and runtime objects between the mutants' builds
+if [ -z "${OBJCACHE+set}" ] && command -v ccache > /dev/null; then
+  export OBJCACHE=ccache
+  export CCACHE_DIR=${CCACHE_DIR:-$(pwd)/build/ccache}
+fi
 
 # Apply one row to a copy of rtl/, build its test, then run it
 run_one() {
@@ -43,14 +50,27 @@ run_one() {
   if ! make -s "$target-build" RTL_DIR="$dir/rtl" BUILD="$dir/build" > "$dir/build.log" 2>&1; then
     echo "no build" > "$dir/result"
   else
-    # A wall-clock time-out is no kill, only the testbench's own checks are
-    timeout 900 make -s "$target" RTL_DIR="$dir/rtl" BUILD="$dir/build" > "$dir/test.log" 2>&1 \
-      || status=$?
+    # Run the test on the build just made. A wall-clock time-out is no kill, only the
+    # testbench's own checks are.
+    timeout 900 make -s -o "$target-build" "$target" RTL_DIR="$dir/rtl" BUILD="$dir/build" \
+      > "$dir/test.log" 2>&1 || status=$?
     case $status in
       0) echo "survived" > "$dir/result" ;;
       124) echo "timed out" > "$dir/result" ;;
       *) echo "killed" > "$dir/result" ;;
     esac
+  fi
+
+  # A survivor with an equivalence script is proved against an unmutated copy
+  if [ "$(cat "$dir/result")" = survived ] && [ -f "dv/mutants/$id.ys" ]; then
+    echo "mutants: $id survived its test, proving it equivalent with dv/mutants/$id.ys"
+    cp -r rtl "$dir/gold"
+    if (cd "$dir" && TMPDIR=/tmp timeout 2400 yosys -q -l equiv.log "$root/dv/mutants/$id.ys") > /dev/null 2>&1 \
+        && grep -q "Equivalence successfully proven" "$dir/equiv.log"; then
+      echo "proved" > "$dir/result"
+    else
+      echo "survived, not proved equivalent" > "$dir/result"
+    fi
   fi
   echo "mutants: $id $(cat "$dir/result")"
 }
@@ -78,6 +98,7 @@ if [ "$(grep -cv '^#' "$waived_file")" -gt 2 ]; then
   exit 1
 fi
 killed=0
+proved=0
 waived=0
 failed=0
 for id in "${ids[@]}"; do
@@ -85,6 +106,9 @@ for id in "${ids[@]}"; do
   reason=$(awk -F'\t' -v id="$id" '$1 == id { print $2 }' "$waived_file")
   if [ "$result" = killed ]; then
     killed=$((killed + 1))
+  elif [ "$result" = proved ]; then
+    echo "mutants: $id proved equivalent by dv/mutants/$id.ys"
+    proved=$((proved + 1))
   elif [ "$result" = survived ] && [ -n "$reason" ]; then
     echo "mutants: $id survived, waived: $reason"
     waived=$((waived + 1))
@@ -93,6 +117,6 @@ for id in "${ids[@]}"; do
     failed=$((failed + 1))
   fi
 done
-echo "mutants: $killed killed and $waived waived of ${#ids[@]}"
-echo "$((killed + waived)) passed, $failed failed"
+echo "mutants: $killed killed, $proved proved equivalent and $waived waived of ${#ids[@]}"
+echo "$((killed + proved + waived)) passed, $failed failed"
 [ "$failed" -eq 0 ]

@@ -1,0 +1,35 @@
+# Egress keeps frame order and gives each frame one verdict
+#
+# The order task proves its properties for every cycle (abc pdr, unbounded)
+# with a 4-beat buffer, 2 verdicts and 2 packets in flight. The progress task
+# is bounded: it checks every trace of 18 cycles from reset (abc bmc3) for a
+# held beat whose verdict is in and that waits more than 3 cycles to leave,
+# while the egress ready is low for at most two cycles in a row.
+
+[tasks]
+order
+progress
+
+[options]
+order: mode prove
+progress: mode bmc
+progress: depth 18
+
+[engines]
+order: abc pdr
+progress: abc bmc3
+
+[script]
+order: read_slang -D SYNTHESIS -D FORMAL -D THR_FORMAL thr_pkg.sv thr_ram_1r1w.sv thr_fifo.sv thr_skid.sv thr_egress.sv thr_egress_check.sv --top thr_egress_check
+progress: read_slang -D SYNTHESIS -D FORMAL -D THR_FORMAL -G PROGRESS_BOUND=3 thr_pkg.sv thr_ram_1r1w.sv thr_fifo.sv thr_skid.sv thr_egress.sv thr_egress_check.sv --top thr_egress_check
+prep -top thr_egress_check
+memory_map
+opt -full
+
+[files]
+rtl/thr_pkg.sv
+rtl/prim/thr_ram_1r1w.sv
+rtl/prim/thr_fifo.sv
+rtl/prim/thr_skid.sv
+rtl/egress/thr_egress.sv
+dv/formal/thr_egress_check.sv
