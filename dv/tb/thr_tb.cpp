@@ -150,6 +150,7 @@ void Bench::drop_traffic() {
   // Clear the context region, as software must after a reset before it sets FLOW_EN
   memory_.clear_contexts();
   model_->clear_contexts();
+  context_read_errors.clear();
   last_activity_ = cycle_;
 }
 
@@ -304,7 +305,20 @@ void Bench::sample_ingress() {
     Expected expected;
     expected.sequence = next_sequence_++;
     expected.frame = frame;
-    expected.result = model_->process(frame.bytes, frame.mac_error());
+    uint32_t index = 0;
+    bool read_error = false;
+    if (!context_read_errors.empty()) {
+      thr::HeaderFields header = thr::parse_frame(frame.bytes, frame.mac_error(), true).header;
+      index = thr::flow_crc32(header) & ((1u << build_.flow_index_w) - 1);
+      read_error = context_read_errors.count(index) != 0;
+    }
+    expected.result = model_->process(frame.bytes, frame.mac_error(), read_error);
+
+    // A read error stays on the context until a packet commits to it
+    const thr::PacketResult& result = expected.result;
+    if (read_error && result.uses_context && !result.parse.mac_error && !result.parse.truncated) {
+      context_read_errors.erase(index);
+    }
     expected.first_cycle = cycle_;
     RecordSet records;
     records.sequence = expected.sequence;

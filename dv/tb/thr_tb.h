@@ -78,6 +78,8 @@ class ContextMemory {
   void drive(Vthr_top& top, uint64_t cycle);
   void sample(Vthr_top& top, uint64_t cycle, std::vector<std::string>& errors);
   std::array<uint8_t, 128> context(uint64_t index) const;
+  void fail_next_read(uint64_t index) { failing_reads_.insert(index); }
+  bool idle() const;
 
   uint64_t reads = 0;
   uint64_t writes = 0;
@@ -107,6 +109,7 @@ class ContextMemory {
   Config config_;
   uint64_t base_ = 0;
   std::map<uint64_t, std::array<uint8_t, 128>> memory_;
+  std::set<uint64_t> failing_reads_;
   std::vector<Read> reads_;
   int current_read_ = -1;
   bool r_valid_ = false;
@@ -195,6 +198,9 @@ class Bench {
   uint64_t ingress_beats = 0;
   uint64_t ingress_stalls = 0;
   uint64_t ingress_packets() const { return next_sequence_; }
+
+  // Indexes whose context read fails, each held until a packet commits to it
+  std::set<uint32_t> context_read_errors;
 
   // Sinks
   Readiness egress_ready;

@@ -32,7 +32,12 @@ void ContextMemory::reset() {
   write_beat_ = 0;
   responses_.clear();
   b_valid_ = false;
+  failing_reads_.clear();
   reads = writes = read_errors = write_errors = 0;
+}
+
+bool ContextMemory::idle() const {
+  return reads_.empty() && write_addresses_.empty() && write_beat_ == 0 && responses_.empty();
 }
 
 std::array<uint8_t, 128> ContextMemory::context(uint64_t index) const {
@@ -126,7 +131,8 @@ void ContextMemory::sample(Vthr_top& top, uint64_t cycle, std::vector<std::strin
     int jitter = config_.latency_jitter > 0 ? static_cast<int>((*rng_)() % (config_.latency_jitter + 1)) : 0;
     read.ready_cycle = cycle + config_.read_latency + jitter;
     read.data = context(read.index);
-    if (chance(*rng_, config_.read_error_percent) && config_.read_error_percent > 0) {
+    if (failing_reads_.erase(read.index) ||
+        (chance(*rng_, config_.read_error_percent) && config_.read_error_percent > 0)) {
       read.error_beat = static_cast<int>((*rng_)() % kBeats);
       ++read_errors;
     }

@@ -13,6 +13,22 @@
 
 namespace thr_tb {
 
+// Performance tests
+void test_perf_full_tables(Bench& bench);
+void test_perf_short_bytes(Bench& bench);
+void test_perf_context_miss(Bench& bench);
+void test_perf_all_hits(Bench& bench);
+void test_perf_all_hits_chain(Bench& bench);
+void test_perf_bloom_rate(Bench& bench);
+
+// Flow, swap and random tests
+void test_swap_all_flows(Bench& bench);
+void test_swap_tail_positions(Bench& bench);
+void test_context_errors(Bench& bench);
+void test_random_long(Bench& bench);
+void test_random_soak(Bench& bench);
+void check_context_image(Bench& bench);
+
 namespace {
 
 const char* const kCasesDir = "dv/tests/cases";
@@ -1286,6 +1302,7 @@ void test_rules_basic(Bench& bench) {
     bench.match_ready.percent = 70;
     for (const Frame& frame : case_frames(bench, stem + ".pcap")) bench.send(frame);
     drain_with_progress(bench);
+    check_context_image(bench);
     bench.note(std::to_string(bench.totals().rules) + " rules fired in " + std::to_string(bench.totals().packets) +
                " packets");
     fired += bench.totals().rules;
@@ -1316,6 +1333,17 @@ const std::vector<Test>& tests() {
       {"jumbo_then_small", test_jumbo_then_small, 2000000},
       {"latency_64", test_latency_64, 2000000},
       {"rules_basic", test_rules_basic, 8000000},
+      {"perf_full_tables", test_perf_full_tables, 12000000},
+      {"perf_short_bytes", test_perf_short_bytes, 12000000},
+      {"perf_context_miss", test_perf_context_miss, 12000000},
+      {"perf_all_hits", test_perf_all_hits, 6000000},
+      {"perf_all_hits_chain", test_perf_all_hits_chain, 6000000},
+      {"perf_bloom_rate", test_perf_bloom_rate, 8000000},
+      {"swap_all_flows", test_swap_all_flows, 2000000},
+      {"swap_tail_positions", test_swap_tail_positions, 4000000},
+      {"context_errors", test_context_errors, 2000000},
+      {"random_long", test_random_long, 8000000},
+      {"random_soak", test_random_soak, 400000000},
   };
   return list;
 }
@@ -1367,6 +1395,9 @@ int main(int argc, char** argv) {
     bench->begin_test(name, found->budget);
     try {
       found->run(*bench);
+
+      // Compare context memory with the model once the cache is flushed
+      check_context_image(*bench);
       bench->check_counters();
       ok = bench->errors() == 0;
       if (!ok) std::printf("  %d errors\n", bench->errors());
