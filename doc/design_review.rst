@@ -169,3 +169,150 @@ Second review
      - ``make model`` (the planted fault without the bypass is caught) and the flow
        manager scenario ``full cache, a miss evicting the entry that the packet right
        behind it hit``.
+
+Signature store review
+----------------------
+
+The signature store was cut from 512 (128) buckets of four entries to 256 (64) buckets
+of five, 1.25 entries per string, and each slice of store macros got its own registered
+copy of the access. This change was reviewed in the same way. Findings are numbered V1
+to V3.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 10 30 26
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - V1. A class of 1,024 strings in prefix groups of three, or of six, or 600 strings
+       in groups of six beside singletons. A bucket of five holds only one whole group
+       of three, and a group of six took two empty buckets, so at most 768 strings fit.
+     - Capacity, legal tables refused
+     - The last bucket of a long group can be any unlinked bucket with room. Where no
+       displacement places a group whole, it is split along a chain of buckets that
+       each hold at least one member, and a bucket that ends a group at its eighth step
+       never gets a link.
+     - ``make test-tables``: full classes in groups of 2, 3, 4, 5, 6, 7, 9 and 17, and
+       600 and 700 strings in groups of six and seven beside singletons, in both builds.
+   * - V2. All-'A' payload with the nested class-1 strings of 8 to 12 bytes. Every
+       bucket read confirms five strings, the verified beat has four event slots per
+       lane, and every dispatch beat takes two merge cycles, 48 cycles per beat.
+     - Throughput, below 4% of line rate
+     - A fifth event goes into a free slot of its lane, and the beat is split only
+       when a lane confirms all five. Five event slots per lane (20 large, 10 small)
+       would bring the case to 24 cycles, but widen the correlator's event filter, so
+       that change is not made yet and the case stays a known issue.
+     - Verifier testbench, ``nested groups of five``, checked against two merge cycles
+       per dispatch beat (48 cycles per beat).
+   * - V3. All-'A' payload and a class-2 prefix group of 32 strings. Every class-2
+       candidate walks the group's seven buckets. A queue beat leaves only when every
+       lane has taken its candidate, so each dispatch beat costs its slowest lane, 168
+       cycles per beat in the large build and 120 in the small one (192 and 136 with
+       the earlier store's eight buckets).
+     - Throughput, below 4% of line rate
+     - None in the design, and the case stays a known issue. The specification gives
+       the cost of a chain and says that the every-offset target is met only for prefix
+       groups that sit whole in one bucket. Dropping candidates of a group that is done
+       for the packet would need an architecture change.
+     - Verifier testbench, ``class-2 group of 32``, checked against the cost of its
+       slowest lanes.
+
+Rule correlator review
+----------------------
+
+The walker was widened so that a short table of one-byte strings runs at line rate. It
+now has eight expanders, 16 rule-list banks and 32 rule-table and scoreboard banks in
+four column groups, with a registered issue stage and registered copies of every table
+write. This change was reviewed in the same way. Findings are numbered C1 to C4.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 10 30 26
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - C1. The first entry of packet P+1 reaches a scoreboard bank right behind the
+       marker of P and reads the score of a rule that P fired or half satisfied, in the
+       cycle in which the marker clears the live bits.
+     - Missed or false alert
+     - None needed. The live bit is tested in the last stage, one cycle after the
+       marker has cleared it, and the same marker invalidates the forwarding register.
+     - Correlator testbench, ``back-to-back packets on the same rules`` (a one-slot rule
+       fired in 30 packets in a row, and packets holding one string each of a two-slot
+       rule in turn).
+   * - C2. Short table of 64 one-byte strings and 512-byte frames, 3.4 short events a
+       cycle. Four short expanders took at most 3.1 a cycle.
+     - Throughput
+     - Short events go to any of the eight expanders, and Bloom-class events to the
+       Bloom expanders left free.
+     - Correlator testbench, one-byte short table at 512 bytes.
+   * - C3. 4,096 one-slot rules spread over the 64 one-byte strings, 16 words a list.
+       A 128-byte frame needs 291 rule-list words in four cycles.
+     - Throughput
+     - None in the design. The specification states that the throughput targets assume
+       the rule lists of full tables (3.27 pairs a string on average). Results stay
+       exact for any table.
+     - Not measured. The worst-spread table of the correlator testbench checks
+       correctness only.
+   * - C4. Full tables with classes that match the traffic. Single-slot rules on
+       one-byte strings fire 1.5 times a cycle at 128 and 256 bytes, against one match
+       record a cycle.
+     - Throughput
+     - None in the design, because the match stream carries one record a cycle. The
+       specification states that the targets hold while fewer than one rule fires per
+       cycle on average.
+     - Not measured.
+
+Header classifier review
+------------------------
+
+The classifier was changed to take a header record at most every second cycle. It
+compares the source fields in one step and the destination fields in the next with one
+compare bank, gives each class one address and one range selection, and answers table
+reads from a RAM copy of each table. This change was reviewed in the same way. Findings
+are numbered H1 to H5.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 10 30 26
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - H1. Class 7 is written in shadow bank Y, then a swap makes Y active. A read of
+       shadow entry 7 from a single RAM copy returns the value written to Y, not the one
+       held in X.
+     - Wrong read-back
+     - None needed. The RAM copy is addressed by bank and entry, and a read uses the
+       shadow bank.
+     - Classifier testbench, read-back of both banks after loading each.
+   * - H2. Reset in mid-traffic, then a table read. Flops that are reset would disagree
+       with the RAM copy.
+     - Wrong read-back
+     - None needed. Table flops are not reset, like the RAM copy, so both keep their
+       contents across a reset, as the specification states for every table.
+     - Classifier testbench, read-back after reset.
+   * - H3. Class-vector FIFO at 63 of 64 with the correlator stalled and two records in
+       the fixed pipeline. The second push would be lost.
+     - Missed and false alerts
+     - None needed. Ready needs a credit, and the credits count the FIFO and every
+       record in the pipeline. An assertion checks that a push always finds room.
+     - Classifier testbench, backpressure phases; assertion ``a_fifo_no_overflow``.
+   * - H4. Back-to-back 64-byte frames after a stall that left N records in the parser's
+       header queue. Records and frames both arrive at one per two cycles, so the queue
+       never drains and every later class vector is 2N cycles late.
+     - Latency after a stall
+     - None. The flow context manager takes header records at the same rate, so the
+       backlog was already there before this change. The verdict of each packet still
+       follows its frame, and throughput is unchanged.
+     - Not measured at the top level.
+   * - H5. Reset asserted while ready follows only the accept of the previous cycle, so
+       ready is high in reset.
+     - Port rule
+     - None needed. Ready is low while reset is asserted, and an assertion checks it.
+     - Classifier testbench, reset phases; assertion on the reset outputs.

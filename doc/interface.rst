@@ -46,8 +46,8 @@ Both builds come from the same source. The small build is selected with the macr
      - 4,096, 8,192
      - 1,024, 2,048
    * - Signature buckets per class (``BUCKETS``)
-     - 512
-     - 128
+     - 256
+     - 64
    * - Flow contexts, index width (``FLOW_INDEX_W``)
      - 65,536, 16
      - 16,384, 14
@@ -632,13 +632,13 @@ dropped. The rule-list word count keeps all 13 bits.
      - 256, 64 words
    * - 0x30 + c
      - Displacement of class *c*
-     - 512, 128
+     - 256, 64
    * - 0x34 + c
      - Signature store of class *c*
-     - 2,048, 512
+     - 1,280, 320
    * - 0x38 + c
      - Bucket links of class *c*
-     - 512, 128
+     - 256, 64
    * - 0x40
      - String table
      - 3,136, 784
@@ -719,18 +719,27 @@ Verifier tables
 
 A candidate of class *c* is verified in a chain of buckets. Its first bucket is
 (H0 xor ``DISP[H1 mod BUCKETS]``) mod ``BUCKETS``, where H0 and H1 are hashes 0 and 1
-of its window. Each bucket holds four signature entries, and a signature entry index is
-bucket x 4 + slot. A valid entry confirms the string when its bytes equal the packet
+of its window. Each bucket holds five signature entries, and a signature entry index is
+bucket x 5 + slot. A valid entry confirms the string when its bytes equal the packet
 bytes from the candidate's start, the whole string lies within the bytes present and
 its end position is 0 or more. The lane then follows the bucket's link when the link is
 valid and at least one valid entry of the bucket has the candidate's window as its first
 W bytes. A chain holds at most eight buckets. The verifier does not follow a link out
 of the eighth bucket of a chain and sets ``ERR_STATUS.TABLE_CHAIN``. The rule compiler
 places every string of a class with the same first W bytes in one chain, in consecutive
-buckets from its first bucket, so a prefix group can hold up to 32 strings. A bucket can
+buckets from its first bucket, so a prefix group can hold up to 40 strings. A bucket can
 hold strings of several groups, and a chain can pass through buckets that hold other
 groups' strings, as long as every bucket from the first one to the last one that holds a
 string of the group holds at least one string of the group.
+
+A lane reads the buckets of a chain one per cycle while their links are valid, up to
+eight, before it knows whether the previous bucket held the window, and a read past a
+bucket without the window confirms nothing. So a candidate costs its lane one cycle for
+each bucket from its first bucket to the first bucket without a valid link. The every-offset
+target of the Performance section is met when each prefix group that hits sits whole
+in one bucket without a link and no bucket read confirms more than four strings. A
+group that spans a chain costs each of its candidates the length of the chain, and a
+read that confirms five strings costs the event stream a second cycle.
 
 .. list-table::
    :header-rows: 1
@@ -740,7 +749,7 @@ string of the group holds at least one string of the group.
      - Bits and fields
    * - Displacement
      - W0
-     - [``BUCKET_W``-1:0] displacement, where ``BUCKET_W`` is 9 (large) or 7 (small)
+     - [``BUCKET_W``-1:0] displacement, where ``BUCKET_W`` is 8 (large) or 6 (small)
    * - Signature store
      - W0
      - [0] valid, [7:1] length, [27:16] string ID
@@ -1081,7 +1090,18 @@ Performance
      - Cache hit, no candidate
 
 Full tables are every table at its entry count: distinct strings of random bytes,
-lengths uniform within each class (1 to 3, 4 to 7, 8 to 15, 16 to 64), no bounds on
+lengths uniform within each Bloom class (4 to 7, 8 to 15, 16 to 64), no bounds on
 strings or slots, every rule with one to four distinct strings chosen at random and a
 random class, and every header class, address entry and port range valid with random
-fields.
+fields. The short table may hold any mix of lengths from 1 to 3, and a short table of
+64 (small build 16) distinct one-byte strings is a full table too. On random payload
+every one-byte string occurs in nearly every long frame, and each short string has at
+most one event per packet (see Search), so you can expect up to about 4.5 short events
+per cycle in the large build for frames of 128 to 256 bytes.
+
+The throughput targets assume the rule lists of full tables, in which a string is named
+by 3.27 (rule, slot) pairs on average, and fewer than one fired rule per cycle, because
+the match stream carries one record per cycle. A table that names one-byte strings in
+far more rules than that, or traffic that fires more rules, can run below one beat
+every cycle. The verdicts and match records stay exact, and the match stream then holds
+the rule correlator and, through it, ingress.

@@ -1,0 +1,472 @@
+Verification
+============
+
+Every unit that carries most of the design's state has a C++ Verilator testbench of its
+own, and the whole block is run by the top-level testbench in both builds. Every
+testbench compares the design with the C++ transaction-level model in ``dv/model/``,
+which is written from the Theremin-DPI interface specification, or with an independent
+implementation (tshark for parser fields, the table builder for table contents). Tests
+run on fixed seeds with assertions on, from random initial state, with random
+backpressure on every sink. This page maps every requirement, every corner case that the
+requirements name and every design-review finding to the test that shows it and to the
+cover point that proves the test reached it.
+
+Testbenches
+-----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Bench
+     - Checks
+   * - ``make test-prim``
+     - ``dv/prim/``
+     - FIFO, skid buffer and RAM wrappers against behavioural and macro models
+   * - ``make test-model``
+     - ``dv/model/thr_model_test.cpp``
+     - Directed cases of the model itself, worked from the specification
+   * - ``make test-tables``
+     - ``dv/tables/``
+     - Table builder: bucket chains, displacement tables, rule-list words of the worst spread
+   * - ``make test-tshark``
+     - ``dv/tshark/``
+     - Parser fields of the model against tshark on every pcap in ``dv/tests/cases/``
+   * - ``make test-parser``
+     - ``dv/parser/``
+     - Header records, flags and realigned payload of every pcap case and random frames
+   * - ``make test-classifier``
+     - ``dv/classifier/``
+     - Class vectors of random headers against full random tables, bank swaps
+   * - ``make test-flow``
+     - ``dv/flow/``
+     - Flow descriptors, context memory image, read and write errors, named scenarios
+       and the hit and miss throughput
+   * - ``make test-matcher``
+     - ``dv/matcher/``
+     - Candidates, short events and carried tails, swaps, false-positive rate
+   * - ``make test-verifier``
+     - ``dv/verifier/``
+     - Confirmed events for groups, nested strings and chains, the queue order check
+   * - ``make test-correlator``
+     - ``dv/correlator/``
+     - Verdicts and match records against the model, full tables, cycles per packet
+   * - ``make test-egress``
+     - ``dv/egress/``
+     - Packet buffer order, limits and verdict join, registers and counters of control
+   * - ``make test-top``
+     - ``dv/tb/``
+     - The whole block in both builds: egress frames, verdicts and match records against
+       the model, register map, table access, swaps, resets and throughput
+   * - ``make formal``
+     - ``dv/formal/``
+     - SymbiYosys proof that the candidate queue loses and duplicates nothing
+   * - ``make mutants``
+     - ``dv/mutants/``
+     - Each planted one-line fault must be caught by its unit's test
+
+``make test`` runs every test target. Set ``TEST_JOBS`` to run several targets at once
+(CI uses four). Each target's output is printed whole when it ends.
+
+Coverage
+--------
+
+``make coverage`` builds every unit testbench and the top-level testbench with
+Verilator's line, branch and user coverage, runs ``make test`` on those builds and then
+runs ``make coverage-report``. The report reads the data files with
+``verilator_coverage``. It merges the two builds and every testbench, so a line counts
+as covered when any test of either build reached it. Instance names are dropped before
+the merge for the same reason, and a line of a module counts once, however many
+instances the module has. Lines under ``ifdef THR_SMALL`` are covered by the small
+build and the others by the large one.
+
+``make coverage-report`` fails when:
+
+- a testbench wrote no data, or the small or large build of it is missing,
+- the RTL as a whole is below 90% of lines or of branches,
+- a cover point is in no build or was never hit,
+- an exclusion has no reason.
+
+The report prints the figures of each unit and of the whole RTL, and names units below
+90%. It writes annotated sources to ``build/coverage/annotated/<unit>/``, where every
+line that was never reached is marked ``%000000``. You can run ``make coverage-report``
+again after ``make test COVERAGE=1``, which is how CI reads the data of its own test
+run.
+
+Exclusions
+^^^^^^^^^^
+
+Every exclusion is a ``coverage_off`` line in ``dv/coverage/exclusions.vlt`` with its
+reason on the comment line above it. Code is excluded only when no test of the block
+can reach it by design, for example a constant function that runs only while the
+design is elaborated. Code that a
+test could reach but does not is never excluded, and it stays visible in the figures.
+
+Results
+^^^^^^^
+
+The figures below are line and branch points as ``verilator_coverage`` counts them,
+from the unit testbenches of both builds. They were taken before the two exclusions
+were added, so every miss of ``prim`` is a line of ``pick_plan``. The matcher and
+correlator testbenches and the top-level tests have not yet been run instrumented to
+the end, so their figures and the total of the whole RTL are still open.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Lines
+     - Branches
+   * - prim
+     - 366 of 489 (74.8%)
+     - 902 of 1,066 (84.6%)
+   * - parser
+     - 92 of 92 (100%)
+     - 109 of 110 (99.1%)
+   * - classifier
+     - 44 of 44 (100%)
+     - 58 of 58 (100%)
+   * - flow
+     - 97 of 97 (100%)
+     - 178 of 178 (100%)
+   * - verifier
+     - 109 of 110 (99.1%)
+     - 139 of 146 (95.2%)
+   * - egress
+     - 25 of 25 (100%)
+     - 58 of 58 (100%)
+   * - control
+     - 59 of 60 (98.3%)
+     - 76 of 76 (100%)
+
+Cover points
+------------
+
+The cover points are ``cover property`` statements in bind modules under
+``dv/coverage/``, built only into the instrumented builds. A name that is declared in a
+bind file but missing from the data fails the report, as does a point with no hit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Bound into
+     - Hit when
+   * - ``c_ipv4_first_fragment``
+     - ``thr_parser_extract``
+     - An IPv4 header with MF set and offset zero is checked
+   * - ``c_ipv4_later_fragment``
+     - ``thr_parser_extract``
+     - An IPv4 header with a fragment offset other than zero is checked
+   * - ``c_flow_hit_while_filling``
+     - ``thr_flow_lookup``
+     - A packet hits an entry whose context read is still outstanding, so it follows
+       the packet that missed
+   * - ``c_flow_miss_waits_writeback``
+     - ``thr_flow_lookup``
+     - A miss finds its index among the write-backs not yet acknowledged and waits
+   * - ``c_flow_read_slots_busy``
+     - ``thr_flow_fill``
+     - Every read slot holds an outstanding context read
+   * - ``c_flow_read_waits_slot``
+     - ``thr_flow_fill``
+     - A read request waits because every slot is busy
+   * - ``c_seq_row1_read_error`` to ``c_seq_row8_overlap``
+     - ``thr_flow_resolve``
+     - A packet with a context is classified by row 1, 2, ... 8 of the sequence table,
+       one point a row
+   * - ``c_swap_rebuild``
+     - ``thr_matcher_vector``
+     - A carried tail hit vector of an older generation is rebuilt from the packet's own
+       tables, which happens when a swap falls between two segments of one flow
+   * - ``c_candidate_queue_full``
+     - ``thr_verifier``
+     - The candidate queue is full and holds back a candidate beat
+   * - ``c_chain_length_1`` to ``c_chain_length_8``
+     - ``thr_verifier_compare``
+     - The last bucket of a chain walk of one to eight buckets is compared, one point a
+       length
+   * - ``c_strings_nested``
+     - ``thr_verifier_compare``
+     - One candidate confirms two strings of one start, so the shorter is nested in the
+       longer
+   * - ``c_string_crosses_segment``
+     - ``thr_verifier_compare``
+     - A confirmed string starts in the carried tail of the previous segment
+   * - ``c_string_crosses_segment_and_beat``
+     - ``thr_verifier_compare``
+     - A confirmed string starts in the previous segment and ends past the first beat of
+       the current one, so it straddles the segment boundary and a beat boundary
+   * - ``c_strings_overlapping``
+     - ``thr_correlator``
+     - Two confirmed strings of one cycle end one to three bytes apart. Confirmed strings
+       are at least four bytes long, so the two share bytes
+   * - ``c_verdict_overflow`` to ``c_verdict_gen_bit``
+     - ``thr_correlator``
+     - A verdict leaves the correlator with ``OVERFLOW``, ``NOT_INSPECTED``,
+       ``UNSUPPORTED``, ``FRAGMENT``, ``LENGTH_ERROR``, ``TRUNCATED``, ``MAC_ERROR``,
+       ``NEW_FLOW``, ``GAP``, ``RETRANSMISSION``, ``CONTEXT_ERROR`` or ``GEN`` set, one
+       point a flag
+   * - ``c_packet_buffer_full``
+     - ``thr_egress``
+     - A beat waits at the packet buffer because it holds 1,024 beats
+   * - ``c_verdict_fifo_full``
+     - ``thr_egress``
+     - A verdict waits because the verdict FIFO holds 512 verdicts
+   * - ``c_counter_snapshot``
+     - ``thr_control_counters``
+     - The high half of a counter is copied for a snapshot after a low read
+   * - ``c_counter_snapshot_carry``
+     - ``thr_control_counters``
+     - A low read takes place while the counter's carry into its high half is pending
+
+Requirements
+------------
+
+Each requirement is shown by the tests in the middle column. The cover points prove
+that the tests reached the case, and the coverage figures show how much of the logic
+behind it they exercised.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 40 24
+
+   * - Requirement
+     - Tests
+     - Cover points
+   * - Every packet leaves byte-identical, in order, with exactly one verdict
+     - Every top-level test compares each egress frame and verdict with the model.
+       ``make test-egress`` checks order, limits and the verdict join at random
+       backpressure
+     - ``c_packet_buffer_full``, ``c_verdict_fifo_full``
+   * - Every occurrence of a loaded string in in-order TCP payload is reported,
+       including occurrences across segments
+     - Top-level ``rules_basic`` (cases ``flow_segments``, ``flow_straddle``,
+       ``flow_nested``), ``random_traffic``, ``make test-matcher`` (carried tails),
+       ``make test-verifier``
+     - ``c_string_crosses_segment``, ``c_string_crosses_segment_and_beat``,
+       ``c_seq_row4_in_order``
+   * - No rule is reported that the model does not report
+     - Every top-level test compares the match stream and the verdict rule fields with
+       the model. ``make test-correlator`` does the same at the unit
+     - ``c_verdict_overflow``
+   * - Verdict fields: rule count, first three rule IDs, overflow, parse and flow flags
+     - ``make test-correlator``, top-level ``random_flags``, ``parser_cases``,
+       ``rules_basic``
+     - ``c_verdict_*``
+   * - Parser: two VLAN tags, IPv4 with options, IPv6, TCP and UDP, a packet every two
+       beats, anything else passed through flagged
+     - ``make test-parser``, ``make test-tshark``, top-level ``parser_cases``,
+       ``random_flags``, ``throughput_64``
+     - ``c_ipv4_first_fragment``, ``c_ipv4_later_fragment``,
+       ``c_verdict_unsupported``, ``c_verdict_length_error``, ``c_verdict_truncated``
+   * - Header classifier: protocol, masked addresses, port ranges and a TCP flag mask in
+       256 (64) entries, a fixed pipeline
+     - ``make test-classifier``, top-level ``rules_basic`` (class check)
+     - Line and branch coverage of ``rtl/classifier``
+   * - Flow manager: CRC-32 index, cache, 64 (32) outstanding reads, forwarding to
+       packets in flight, gaps and retransmissions
+     - ``make test-flow``, top-level ``rules_basic`` (``flow_segments``,
+       ``flow_sequence``)
+     - ``c_flow_*``, ``c_seq_*``
+   * - Matcher: 32 (16) offsets a beat, window restored from the tail, short
+       comparator, three Bloom classes with loadable H3 seeds
+     - ``make test-matcher``, ``make test-model``
+     - ``c_swap_rebuild``
+   * - Candidate queue and verifier lanes: whole-string compare, a full queue holds
+       ingress, no candidate is dropped
+     - ``make test-verifier``, ``make formal``
+     - ``c_candidate_queue_full``, ``c_chain_length_*``
+   * - Correlator: rule lists, up to four strings a rule, offset and depth limits, the
+       class check
+     - ``make test-correlator``, top-level ``rules_basic``
+     - ``c_strings_overlapping``, ``c_verdict_overflow``
+   * - Tables load into the shadow bank while traffic runs, a swap takes effect at a
+       packet boundary and each packet is inspected under one generation
+     - Top-level ``table_access``, ``generation``, ``swap_traffic``, ``swap_straddle``
+     - ``c_swap_rebuild``, ``c_verdict_gen_bit``
+   * - Registers, counters read as snapshots, sticky errors
+     - Top-level ``registers``, ``register_header``, ``counters``, control tests of
+       ``make test-egress``
+     - ``c_counter_snapshot``, ``c_counter_snapshot_carry``
+   * - Reset alone, in mid-traffic, and an access in the first cycle after it
+     - Top-level ``reset_mid_traffic``, control test ``reset_in_access`` and the flow
+       scenario ``after reset``
+     - Line and branch coverage of the reset branches
+   * - A beat every cycle for 64 to 9,000-byte frames
+     - Top-level ``throughput_64``, ``jumbo_then_small``, unit throughput figures of
+       ``make test-parser``, ``test-flow``, ``test-matcher`` and ``test-correlator``
+     - None, the tests measure the rate
+   * - A beat every cycle at 256 bytes and up when every context misses
+     - ``make test-flow`` (``throughput miss``)
+     - ``c_flow_read_slots_busy``
+   * - Bloom candidates per offset at most 1.5 x (1/8)^4
+     - ``make test-matcher``
+     - None, the test measures the rate
+   * - Above 4% of line rate when every offset hits, with no missed or false alert
+     - ``make test-matcher``, ``make test-verifier``
+     - ``c_candidate_queue_full``
+   * - A 64-byte packet leaves within 48 cycles
+     - Top-level ``latency_64``, a known failure
+     - None
+   * - The candidate queue loses and duplicates nothing
+     - ``make formal``, and the same properties as SVA in the queue order check of
+       ``make test-verifier``
+     - ``c_candidate_queue_full``
+
+Corner cases
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 44 26
+
+   * - Case
+     - Tests
+     - Cover points
+   * - A string straddling both a beat and a segment boundary
+     - Top-level ``rules_basic`` case ``flow_straddle`` (64-byte strings at 32
+       alignments), ``make test-matcher`` (carried tails)
+     - ``c_string_crosses_segment_and_beat``
+   * - Nested and overlapping strings
+     - ``make test-verifier`` (nested groups of 4, 5, 8, 9, 16 and 17 'A's), top-level
+       ``rules_basic`` case ``flow_nested``
+     - ``c_strings_nested``, ``c_strings_overlapping``
+   * - Back-to-back segments of one flow while its context read is outstanding
+     - Flow scenarios ``review 2 fill`` and ``F, G, F``, top-level ``rules_basic``
+       case ``flow_segments``
+     - ``c_flow_hit_while_filling``
+   * - A swap between two segments of one flow
+     - Top-level ``swap_straddle``, matcher test ``swaps``
+     - ``c_swap_rebuild``
+   * - Non-first IPv4 fragments
+     - ``make test-parser`` and top-level ``parser_cases`` (case ``parse_ipv4``, first,
+       middle and last fragments)
+     - ``c_ipv4_later_fragment``, ``c_verdict_fragment``
+   * - A retransmitted segment
+     - Flow scenario ``review 6 retransmission``, top-level ``rules_basic`` case
+       ``flow_sequence``
+     - ``c_seq_row7_retransmission``, ``c_seq_row8_overlap``,
+       ``c_verdict_retransmission``
+   * - Every row of the sequence table
+     - Flow scenario ``sequence rows``, ``make test-model``
+     - ``c_seq_row1_read_error`` to ``c_seq_row8_overlap``
+   * - Every read slot busy, and a write-back outstanding on a missed index
+     - Flow scenarios ``throughput miss`` and ``re-miss``
+     - ``c_flow_read_slots_busy``, ``c_flow_miss_waits_writeback``
+   * - Bucket chains of one to eight buckets
+     - ``make test-verifier`` (groups of one to five and longer), ``make test-tables``
+     - ``c_chain_length_1`` to ``c_chain_length_8``
+   * - Full candidate queue, full packet buffer, full verdict FIFO
+     - ``make test-verifier``, ``make test-egress``
+     - ``c_candidate_queue_full``, ``c_packet_buffer_full``, ``c_verdict_fifo_full``
+   * - Counter snapshots
+     - Control test ``counters`` of ``make test-egress``, top-level ``counters``
+     - ``c_counter_snapshot``, ``c_counter_snapshot_carry``
+
+Design-review findings
+----------------------
+
+The numbers and letters are those of the two tables of the design review.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 56 30
+
+   * - Finding
+     - Tests
+     - Cover points
+   * - 1
+     - Top-level ``rules_basic`` case ``flow_segments``, matcher tests ``tails`` and
+       ``tails, many entries``, ``make model``
+     - ``c_flow_hit_while_filling``, ``c_string_crosses_segment``
+   * - 2
+     - Flow scenarios ``review 2 hit`` and ``review 2 fill``, top-level ``rules_basic``
+     - ``c_flow_hit_while_filling``, ``c_seq_row4_in_order``
+   * - 3
+     - Top-level ``rules_basic`` case ``flow_segments``
+     - ``c_string_crosses_segment``, ``c_seq_row6_empty_old``
+   * - 4
+     - Top-level ``rules_basic`` case ``flow_straddle`` in both builds
+     - ``c_string_crosses_segment_and_beat``
+   * - 5
+     - ``make test-verifier`` (every offset hits)
+     - ``c_strings_nested``, ``c_candidate_queue_full``
+   * - 6
+     - Top-level ``rules_basic`` case ``flow_sequence``, flow scenarios ``review 6
+       retransmission`` and ``review 6 MAC error``
+     - ``c_seq_row7_retransmission``, ``c_seq_row8_overlap``, ``c_verdict_mac_error``
+   * - 7
+     - Top-level ``swap_straddle``, matcher test ``swaps``
+     - ``c_swap_rebuild``
+   * - 8
+     - Top-level ``rules_basic`` case ``flow_segments``, flow scenario ``review 8``
+     - ``c_seq_row4_in_order``, ``c_seq_row6_empty_old``
+   * - 9
+     - None, 2^32 swaps cannot be reached
+     - None
+   * - 10
+     - Not covered at the top level yet
+     - ``c_swap_rebuild``
+   * - 11
+     - ``make test-correlator``
+     - Line and branch coverage of ``thr_correlator_short``
+   * - 12
+     - ``make test-tables``, correlator full-table load
+     - None, a table capacity
+   * - 13
+     - Synthesis, not a simulation case
+     - None
+   * - A
+     - Top-level ``jumbo_then_small``
+     - None, the test counts stall cycles
+   * - B
+     - ``make test-correlator`` (full tables, 256-byte frames)
+     - None, the test measures cycles per packet
+   * - C
+     - ``make test-verifier`` (nested groups), ``make test-correlator``
+     - ``c_strings_nested``
+   * - D
+     - Flow scenario ``keep-alive``, top-level ``rules_basic`` case ``flow_segments``,
+       ``make test-model``
+     - ``c_seq_row6_empty_old``
+   * - E
+     - ``make test-tables``, ``make test-verifier``, top-level ``rules_basic`` case
+       ``flow_nested``
+     - ``c_chain_length_1`` to ``c_chain_length_8``
+   * - F
+     - Matcher test ``swaps``
+     - ``c_swap_rebuild``
+   * - G
+     - Flow scenario ``full cache, a miss evicting the entry that the packet right
+       behind it hit``, ``make model``
+     - ``c_flow_miss_waits_writeback``
+
+Continuous integration
+----------------------
+
+``.ci/run`` installs the Debian and Python packages it uses and then runs six checks
+side by side: ``lint``, ``elab``, ``formal``, ``mutants`` and ``test``, the last with
+``COVERAGE=1`` and four targets at a time. When the tests end it runs
+``make coverage-report`` on their data, so the coverage check reads the CI test run
+itself and builds nothing twice. Each check writes its own log under ``build/ci/``.
+The script prints the logs in a fixed order, then the time of every check, and ends
+with the count of checks passed and failed.
+
+Two measures keep the mutants short. Each mutant's test runs on the build made just
+before it, because ``dv/mutants/run.sh`` passes ``-o <target>-build`` to make, and the
+Verilator builds share compiled testbench and runtime objects through ccache. The cache
+lives in ``build/ccache``.
+
+Known gaps
+----------
+
+- ``c_counter_snapshot_carry`` is never hit. The control testbench reads counters
+  across the carry into the high half, but never in the cycle in which the carry is
+  pending, so ``make coverage-report`` fails on it.
+- ``c_verdict_fifo_full`` is never hit by the egress testbench, and it fails the report
+  until a test holds 512 verdicts behind a stalled egress.
+- The figures of the matcher and correlator and of the top-level tests are not
+  measured yet, so the 90% check of the whole RTL has not been passed.
+- The exclusions name line ranges, so an edit of ``thr_ram_1p.sv`` or
+  ``thr_ram_1r1w.sv`` above ``pick_plan`` needs the ranges moved with it.

@@ -1,0 +1,79 @@
+// Correlator cover points
+
+module thr_correlator_cover
+  import thr_pkg::*;
+(
+    input logic           i_clk,
+    input logic           i_rst_n,
+    input logic           i_verdict,
+    input verdict_t       i_flags,
+    input logic           i_events,
+    input verified_beat_t i_beat
+);
+
+  logic overlapping;
+
+  // Find two confirmed strings of one cycle that end one to three bytes apart. Every
+  // confirmed string is at least four bytes long, so the two share bytes.
+  always_comb begin
+    overlapping = 1'b0;
+    for (int a = 0; a < VERIFIED_EVENTS_PER_BEAT; a++) begin
+      for (int b = 0; b < VERIFIED_EVENTS_PER_BEAT; b++) begin
+        if (i_beat.valid[a] && i_beat.valid[b]
+            && i_beat.events[b].end_pos > i_beat.events[a].end_pos
+            && i_beat.events[b].end_pos - i_beat.events[a].end_pos < POS_W'(4)) begin
+          overlapping = 1'b1;
+        end
+      end
+    end
+  end
+
+  c_strings_overlapping :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_events && overlapping);
+
+  c_verdict_overflow :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_verdict && i_flags.overflow);
+
+  c_verdict_not_inspected :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_verdict && i_flags.not_inspected);
+
+  c_verdict_unsupported :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_verdict && i_flags.unsupported);
+
+  c_verdict_fragment :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_verdict && i_flags.fragment);
+
+  c_verdict_length_error :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_verdict && i_flags.length_error);
+
+  c_verdict_truncated :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_verdict && i_flags.truncated);
+
+  c_verdict_mac_error :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_verdict && i_flags.mac_error);
+
+  c_verdict_new_flow :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_verdict && i_flags.new_flow);
+
+  c_verdict_gap :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_verdict && i_flags.gap);
+
+  c_verdict_retransmission :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_verdict && i_flags.retransmission);
+
+  c_verdict_context_error :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_verdict && i_flags.context_error);
+
+  c_verdict_gen_bit :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_verdict && i_flags.gen_bit);
+
+endmodule
+
+bind thr_correlator thr_correlator_cover u_cover (
+    .i_clk    (i_clk),
+    .i_rst_n  (i_rst_n),
+    .i_verdict(o_verdict_valid && i_verdict_ready),
+    .i_flags  (o_verdict),
+    .i_events (i_verified_valid && o_verified_ready && !i_verified.is_end),
+    .i_beat   (i_verified)
+);
