@@ -1105,3 +1105,57 @@ the match stream carries one record per cycle. A table that names one-byte strin
 far more rules than that, or traffic that fires more rules, can run below one beat
 every cycle. The verdicts and match records stay exact, and the match stream then holds
 the rule correlator and, through it, ingress.
+
+Latency
+^^^^^^^
+
+The table gives the cycle in which a 64-byte TCP frame with a cache hit and no
+candidate crosses each unit boundary in the large build, counted from its first ingress
+beat as cycle 0. The top-level test ``latency_64`` measures the total, 44 cycles in the
+large build and 48 in the small one, where the frame takes four beats, so the header
+record and the last egress beat each come two cycles later.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Boundary
+     - Cycle
+     - Unit
+   * - Last ingress beat
+     - 1
+     - 
+   * - Header record to the classifier and the flow context manager
+     - 5
+     - Parser
+   * - Last payload beat into the payload queue
+     - 9
+     - Parser
+   * - Class vector into its FIFO
+     - 11
+     - Header classifier
+   * - Packet descriptor to the matcher
+     - 12
+     - Flow context manager
+   * - Tail read, tail response
+     - 13, 14
+     - Flow context manager
+   * - Last payload beat into the matcher
+     - 15
+     - Payload queue
+   * - End marker of the short events
+     - 20
+     - Window matcher
+   * - End marker of the candidates
+     - 22
+     - Window matcher
+   * - End marker of the confirmed events
+     - 27
+     - Candidate queue and verifier lanes
+   * - Verdict into the verdict FIFO
+     - 41
+     - Rule correlator
+   * - First egress beat, last egress beat
+     - 43, 44
+     - Packet buffer and egress
+
+The descriptor path sets the pace, and the payload waits for it in the payload queue.

@@ -60,10 +60,15 @@ Testbenches
        the model, register map, table access, swaps, resets and throughput
    * - ``make formal``
      - ``dv/formal/``
-     - SymbiYosys proof that the candidate queue loses and duplicates nothing
+     - SymbiYosys proofs: the candidate queue loses and duplicates nothing and egress
+       keeps frame order with one verdict a frame (unbounded), a held egress beat leaves
+       within three cycles (depth 18), at most one cache entry per context index and no
+       memory read ahead of an unacknowledged write-back (depth 16), read-slot data only
+       into its own entry (depth 13), match records in packet order (depth 15)
    * - ``make mutants``
      - ``dv/mutants/``
-     - Each planted one-line fault must be caught by its unit's test
+     - Each planted one-line fault must be caught by its unit's test, or proved
+       equivalent by its Yosys equivalence script (m021, m022)
 
 ``make test`` runs every test target. Set ``TEST_JOBS`` to run several targets at once
 (CI uses four). Each target's output is printed whole when it ends.

@@ -10,13 +10,18 @@ passed=0
 failed=0
 expected=0
 
+# Run both builds at once, one process each, so that table RAM carries over from test
+# to test
 for build in large small; do
-  # One process per build, so that table RAM carries over from test to test
-  log=$build_dir/$build.log
   echo "test-top: $build build, $# tests, seed $seed"
-  timeout 3600 "$build_dir/$build/Vthr_top" +verilator+rand+reset+2 +verilator+seed+"$seed" \
-    --seed "$seed" "$@" 2>&1 | tee "$log" | grep --line-buffered -E "^(PASS|FAIL|(large|small) )" \
-    | sed -u 's/^/test-top:   /'
+  timeout 5400 "$build_dir/$build/Vthr_top" +verilator+rand+reset+2 +verilator+seed+"$seed" \
+    --seed "$seed" "$@" > "$build_dir/$build.log" 2>&1 &
+done
+wait
+
+for build in large small; do
+  log=$build_dir/$build.log
+  grep -E "^(PASS|FAIL|(large|small) )" "$log" | sed 's/^/test-top:   /'
 
   for test in "$@"; do
     status=$(grep -E "^(PASS|FAIL) $build $test " "$log" | tail -1 | cut -d' ' -f1)

@@ -274,7 +274,9 @@ void full_rate_runs(Bench& bench, bool one_byte_short) {
   figure(bench, std::to_string(hits) + " cache hits and " + std::to_string(misses) + " misses over the runs, " +
                     std::to_string(failed_runs) + " of " + std::to_string(length_runs().size()) + " runs failed, " +
                     timer.text());
-  bench.check(bench.totals().rules > 0, "no rule fired in the model, so the correlator saw no load");
+  // Rules of random classes may never fire, so the string events measure the load
+  bench.check(bench.totals().short_events + bench.totals().bloom_events > 0,
+              "no string event in the model, so the correlator saw no load");
 }
 
 // Every context missing: flows touched in the same order pass after pass, twice as many as the cache holds
@@ -323,6 +325,9 @@ void context_miss_runs(Bench& bench) {
                     " write-backs, read latency 100 cycles, " + timer.text());
 }
 
+// Longest prefix group, eight buckets of five entries
+constexpr size_t kLongestGroup = 40;
+
 // Strings of one repeated byte, with prefix groups of four or eight-bucket chains on the hit windows
 thr::RuleSet all_hits_set(Bench& bench, uint8_t fill, bool long_chains) {
   thr::RuleSet set;
@@ -349,7 +354,7 @@ thr::RuleSet all_hits_set(Bench& bench, uint8_t fill, bool long_chains) {
       const int four[3][4] = {{4, 5, 6, 7}, {8, 10, 12, 15}, {16, 24, 40, 64}};
       lengths.assign(four[cls], four[cls] + 4);
     } else {
-      for (int length = kWindow[cls]; length <= max_length[cls] && lengths.size() < 32; ++length) {
+      for (int length = kWindow[cls]; length <= max_length[cls] && lengths.size() < kLongestGroup; ++length) {
         lengths.push_back(length);
       }
     }
@@ -357,7 +362,7 @@ thr::RuleSet all_hits_set(Bench& bench, uint8_t fill, bool long_chains) {
 
     // Fill the hit window's chain to its eight buckets with strings that leave the fill byte
     size_t group = lengths.size();
-    while (long_chains && group < 32) {
+    while (long_chains && group < kLongestGroup) {
       int length = kWindow[cls] + 1 + static_cast<int>(bench.draw() % (max_length[cls] - kWindow[cls]));
       std::vector<uint8_t> bytes(kWindow[cls], fill);
       bytes.push_back(other_byte());
@@ -371,7 +376,7 @@ thr::RuleSet all_hits_set(Bench& bench, uint8_t fill, bool long_chains) {
     for (int groups = 0; groups < 9; ++groups) {
       std::vector<uint8_t> window(kWindow[cls]);
       for (auto& byte : window) byte = other_byte();
-      size_t members = groups == 8 ? 32 : 4;
+      size_t members = groups == 8 ? kLongestGroup : 4;
       for (size_t member = 0; member < members;) {
         std::vector<uint8_t> bytes = window;
         int length = kWindow[cls] + static_cast<int>(bench.draw() % (max_length[cls] - kWindow[cls] + 1));
@@ -422,8 +427,9 @@ void all_hits(Bench& bench, bool long_chains, int frames) {
   std::array<uint64_t, 3> candidates_before{};
   for (uint32_t cls = 0; cls < 3; ++cls) candidates_before[cls] = bench.read_counter(THR_CNT_CANDIDATES(cls));
 
-  // Full-size frames back to back
-  const size_t frame_length = 1514;
+  // Frames back to back. Chains cost each candidate up to eight lane cycles, so their
+  // frames are kept short enough that one verdict comes well inside the watchdog.
+  const size_t frame_length = long_chains ? 512 : 1514;
   uint64_t bytes = 0;
   for (int i = 0; i < frames; ++i) {
     size_t flow = static_cast<size_t>(i) % flows.size();
@@ -448,7 +454,7 @@ void all_hits(Bench& bench, bool long_chains, int frames) {
     candidates += (cls ? ", " : "") +
                   std::to_string(bench.read_counter(THR_CNT_CANDIDATES(cls)) - candidates_before[cls]);
   }
-  figure(bench, std::string(long_chains ? "eight-bucket chains" : "prefix groups of four") +
+  figure(bench, std::string(long_chains ? "eight-bucket chains of 40 strings" : "prefix groups of four") +
                     " on the hit windows: " + fixed(100 * share, 2) + "% of line rate (target above 4%), " +
                     fixed(gbps, 2) + " Gb/s, " + fixed(cycles / payload_beats, 1) + " cycles per beat, " +
                     std::to_string(bytes) + " bytes in " + std::to_string(cycles) + " cycles");
@@ -510,7 +516,7 @@ void test_perf_context_miss(Bench& bench) { context_miss_runs(bench); }
 
 void test_perf_all_hits(Bench& bench) { all_hits(bench, false, bench.build().small ? 10 : 16); }
 
-void test_perf_all_hits_chain(Bench& bench) { all_hits(bench, true, bench.build().small ? 4 : 6); }
+void test_perf_all_hits_chain(Bench& bench) { all_hits(bench, true, bench.build().small ? 8 : 12); }
 
 void test_perf_bloom_rate(Bench& bench) { bloom_rate(bench); }
 
