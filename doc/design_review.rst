@@ -55,8 +55,9 @@ First review
      - Signature entries sit in buckets read in one access, and the budget counts store
        reads. The second review widened buckets to four entries.
      - Verifier testbench (``make test-verifier``): every offset hits with unique
-       prefixes and groups of two and four, 24.1 cycles per beat. Not yet measured at
-       the top level.
+       prefixes and groups of two and four, 24.1 cycles per beat. Top-level
+       ``perf_all_hits`` (groups of four) and ``perf_all_hits_chain`` (groups that span
+       eight buckets, a known failure).
    * - 6. P1, P2, a retransmission of P1, then P4. The retransmission wrote its own tail,
        which P4 was forwarded. A MAC-error segment and its clean retransmission fail the
        same way.
@@ -88,14 +89,16 @@ First review
      - Throughput, transient
      - On a generation mismatch the matcher looks up the tail windows in the new tables
        in extra cycles.
-     - Not covered yet. The top-level swap under 512-flow traffic is not written.
+     - Top-level ``swap_all_flows``: held ingress cycles after a swap under 512 (128)
+       flows, checked against ceil(48 / beat bytes) cycles a flow.
    * - 11. 64 one-byte short strings and random 1,514-byte frames. Each string was
        walked at every hit.
      - Throughput
      - Every string has one lower bound, and only its first occurrence at or after it is
        walked.
-     - Correlator testbench (``make test-correlator``): full tables at 7.32 cycles per
-       8-beat frame, and the all-one-byte table at 16.2, listed as a known issue.
+     - Correlator testbench (``make test-correlator``) and top-level
+       ``perf_full_tables`` and ``perf_short_bytes``. The all-one-byte table is below
+       line rate in the large build and listed as a known issue.
    * - 12. 4,096 rules of four strings need more rule-list words than the plan had.
      - Capacity
      - The rule list has 8,192 words (2,048 in the small build).
@@ -158,8 +161,9 @@ Second review
        segment. Two lookup cycles of 16 offsets missed the oldest tail windows.
      - Missed alert
      - The rebuild takes ceil(48 / beat bytes) cycles, two large and three small.
-     - Matcher testbench test ``swaps``. A swap at every tail start position is not
-       written yet.
+     - Matcher testbench test ``swaps`` and top-level ``swap_tail_positions`` (a swap
+       between two segments at every tail start from -63 to -1, a string of each Bloom
+       class).
    * - G. Found by the pipeline Murphi model. A hits and pins entry 0, a short packet B
        on index 2 misses and evicts entry 1, and in the same cycle C on index 1, one
        cycle behind B, compares and hits entry 1, which now belongs to index 2.
