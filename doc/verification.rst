@@ -68,7 +68,7 @@ Testbenches
    * - ``make mutants``
      - ``dv/mutants/``
      - Each planted one-line fault must be caught by its unit's test, or proved
-       equivalent by its Yosys equivalence script (m021, m022)
+       equivalent by its Yosys equivalence script (m021)
 
 ``make test`` runs every test target. Set ``TEST_JOBS`` to run several targets at once
 (CI uses four). Each target's output is printed whole when it ends.
@@ -95,8 +95,7 @@ build and the others by the large one.
 The report prints the figures of each unit and of the whole RTL, and names units below
 90%. It writes annotated sources to ``build/coverage/annotated/<unit>/``, where every
 line that was never reached is marked ``%000000``. You can run ``make coverage-report``
-again after ``make test COVERAGE=1``, which is how CI reads the data of its own test
-run.
+again after ``make test COVERAGE=1`` without building or running anything twice.
 
 Exclusions
 ^^^^^^^^^^
@@ -450,11 +449,11 @@ The numbers and letters are those of the two tables of the design review.
 Continuous integration
 ----------------------
 
-``.ci/run`` installs the Debian and Python packages it uses and then runs six checks
+``.ci/run`` installs the Debian and Python packages it uses and then runs five checks
 side by side: ``lint``, ``elab``, ``formal``, ``mutants`` and ``test``, the last with
-``COVERAGE=1`` and four targets at a time. When the tests end it runs
-``make coverage-report`` on their data, so the coverage check reads the CI test run
-itself and builds nothing twice. Each check writes its own log under ``build/ci/``.
+four targets at a time. Coverage is not part of CI, because the instrumented builds of
+every testbench, beside the mutants, took longer than CI allows. You run it with
+``make coverage``. Each check writes its own log under ``build/ci/``.
 The script prints the logs in a fixed order, then the time of every check, and ends
 with the count of checks passed and failed.
 

@@ -1,10 +1,11 @@
 # m022 against the unmutated payload feed
 #
 # The widened loop of the rebuild beat writes end_valid at offset BEAT_BYTES,
-# outside the packed vector, and such a write is dropped. The proof runs in the
-# small build, and the large one differs only in BEAT_BYTES. run.sh runs it from
-# the mutant's folder, which holds the unmutated copy in gold/ and the mutant
-# in rtl/.
+# outside the packed vector, and such a write is dropped. The proof covers the
+# small build only. In the large build the matcher test kills this mutant (a
+# missed tail candidate after a swap), so it is not equivalent there. run.sh
+# runs it from the mutant's folder, which holds the unmutated copy in gold/ and
+# the mutant in rtl/.
 
 # Read both copies
 read_slang -D SYNTHESIS -D THR_SMALL gold/thr_pkg.sv gold/matcher/thr_matcher_pkg.sv gold/matcher/thr_matcher_feed.sv --top thr_matcher_feed

@@ -34,11 +34,11 @@ takes 32-byte beats (108.8 Gb/s at 425 MHz) and the small build takes 16-byte be
 | Unit | What it does |
 | --- | --- |
 | Parser | Ethernet with up to two VLAN tags, IPv4 with options, IPv6, TCP and UDP, every flag of the specification, a new frame every two beats, payload realigned to lane 0 with Ethernet padding removed |
-| Header classifier | Address, port-range and class tables in two banks, one header per cycle, class vector into a 64-deep FIFO |
+| Header classifier | Address, port-range and class tables in two banks, source and destination fields compared in two steps with one compare bank, a header every two cycles, class vector into a 64-deep FIFO |
 | Flow context manager | CRC-32 flow hash, fully associative context cache with a pipelined CAM and clock replacement, read slots with out-of-order returns, write-back buffer, the eight-row sequence table and one commit point per packet, read and write errors |
 | Window matcher | Carried tail restored from the cache with forwarding of pending tail writes, short comparator, three Bloom classes with four H3 hashes on tables replicated per offset, tail hit vector, candidate builder |
-| Candidate queue and verifier lanes | 64-deep lane-wide queue, lanes with their own displacement tables and signature stores, four-entry buckets in chains of up to eight, merge back to dispatch order |
-| Rule correlator | Event filter on every lane's events each cycle, multi-word walker, banked scoreboard with slot windows and the class check, verdict builder and match stream |
+| Candidate queue and verifier lanes | 64-deep lane-wide queue, lanes with their own displacement tables and signature stores of 256 (64) five-entry buckets per class, chains of up to eight buckets, a registered access per store slice, merge back to dispatch order |
+| Rule correlator | Event filter on every lane's events each cycle, eight expanders over 16 rule-list banks, 32 rule-table and scoreboard banks with slot windows and the class check, verdict builder and match stream |
 | Packet buffer and egress | 1,024 beats, 512 verdicts, frames released in order with the verdict on the last beat |
 | Control | AXI4-Lite registers, indirect table access, generation swap with the pending rule, sticky errors, 23 64-bit counters read as snapshots |
 
@@ -46,25 +46,31 @@ Software sees the block through the C register header `sw/thr_regs.h`, which the
 top-level testbench uses for every register access. The flow context protocol was
 model-checked in Murphi before its RTL was written
 (`make model`, `doc/flow_protocol.rst`). The design review and its covering tests are
-in `doc/design_review.rst`.
+in `doc/design_review.rst`, and the test plan with its cover points in
+`doc/verification.rst`.
 
 ## Build and test
 
 You need Verilator 5.052, slang, Yosys 0.69 with `read_slang`, SymbiYosys, g++,
-Python 3 and tshark. `.ci/run` installs the Debian and Python packages it needs and
-runs:
+Python 3, ccache and tshark. `.ci/run` installs the Debian and Python packages it needs
+and runs these checks side by side:
 
 ```
-make lint elab test formal mutants
+make lint & make elab & make formal & make mutants & make test TEST_JOBS=4
 ```
+
+Coverage runs outside CI with `make coverage`.
 
 | Target | What it does |
 | --- | --- |
 | `lint` | Verilator `-Wall` and slang on both builds, waivers in `rtl/lint.vlt` |
 | `elab` | Yosys reads every module of each build on its own, with the modules below it as black boxes, and fails on a latch, combinational loop, undriven or multiply driven net |
-| `test` | Unit tests of every unit, the model and table-builder self-tests, the tshark cross-check, and the top-level tests in both builds |
-| `formal` | SymbiYosys proof that the candidate queue loses and duplicates nothing (unbounded, abc pdr) |
-| `mutants` | The deliberate one-line faults of `dv/mutants/mutants.tsv` for the units in `dv/mutants/enabled`, each against its unit's test |
+| `test` | Unit tests of every unit, the model and table-builder self-tests, the tshark cross-check, and the top-level tests in both builds (`TEST_JOBS` runs several at once) |
+| `coverage` | The tests built with line, branch and user coverage, then `coverage-report`: 90% of lines and of branches and every cover point hit, exclusions in `dv/coverage/exclusions.vlt`, outside CI |
+| `formal` | SymbiYosys proofs, listed below |
+| `mutants` | The deliberate one-line faults of `dv/mutants/mutants.tsv`, each against its unit's test, or proved equivalent by its Yosys equivalence script |
+| `soak` | `random_soak`, 50,000 frames per build on the seeds in `SOAK_SEEDS`, outside CI |
+| `synth` | Yosys and OpenSTA at 425 MHz on ASAP7, outside CI |
 | `model` | Murphi models of the flow context protocol, outside CI (Debian package rumur) |
 | `format` | Verible formatting of the SystemVerilog sources |
 
@@ -72,97 +78,152 @@ Tests compare the design with the C++ transaction-level model in `dv/model/`, wh
 written from the specification. Traffic comes from pcap files that
 `dv/tests/gen_cases.py` writes with scapy into `dv/tests/cases/`, and from frames
 generated in the C++ testbenches. Tables come from the test-table builder in
-`dv/tables/`. `dv/tests/known_failures.txt` lists the top-level tests that fail, with
-their reasons. A listed test that passes fails the run.
+`dv/tables/`. `dv/tests/known_failures.txt` lists the top-level tests that fail and the
+CI checks that miss their target, with their figures. A listed test that passes fails
+the run.
+
+| Proof (`make formal`) | Kind |
+| --- | --- |
+| Candidate queue loses, duplicates and reorders nothing (flops and RAM) | unbounded |
+| Egress releases frames in ingress order with exactly one verdict each, credits and buffer counts within their limits | unbounded |
+| A held egress beat whose verdict is in leaves within three cycles while ready is low at most two cycles in a row | bounded, depth 18 |
+| At most one cache entry per context index, no entry reassigned while pinned or filling, no memory read ahead of an unacknowledged write-back of the same index | bounded, depth 16 |
+| A read slot's data is written only into the entry that issued it | bounded, depth 13 |
+| Match records leave in packet order | bounded, depth 15 |
+
+The proofs run at reduced sizes set by the define `THR_FORMAL` in `thr_pkg`, and each
+property is also a concurrent assertion in the RTL that runs in the Verilator tests.
 
 ## Measured results
 
-| Figure | Large | Small | Target | Measured by |
+Top-level figures come from `make test-top` at seed 1, both builds.
+
+| Figure | Large | Small | Target |
+| --- | --- | --- | --- |
+| Back-to-back 64-byte frames, flow tracking off, no rules (`throughput_64`) | 1.000 beats per cycle | 1.000 | 1 |
+| Ingress stall cycles, one 9,000-byte frame then 200 64-byte frames (`jumbo_then_small`) | 0 | 0 | 0 |
+| 64-byte frame, first ingress beat to last egress beat (`latency_64`) | 44 cycles | 48 cycles | 48 |
+| Full tables, 512 (128) flows, 64, 512, 1,514, 9,000-byte and random frames (`perf_full_tables`) | 1.000 beats per cycle | 1.000 | 1 |
+| Full tables, 128 and 256-byte frames (`perf_full_tables`) | 0.879, 0.884 | 1.000, 1.000 | 1 |
+| One-byte short table, 64, 128, 256, 512-byte frames (`perf_short_bytes`) | 0.821, 0.475, 0.467, 0.603 | 1.000 each | 1 |
+| One-byte short table, 1,514, 9,000-byte and random frames (`perf_short_bytes`) | 1.000 | 1.000 | 1 |
+| Every context missing at 100-cycle latency, 256-byte and random 256 to 9,000-byte frames (`perf_context_miss`) | 0.526, 1.000 | 1.000, 1.000 | 1 |
+| Bloom candidates per offset, classes 0, 1, 2, over a million offsets each (`perf_bloom_rate`) | 2.09, 1.68, 1.81 x 10^-4 | 2.06, 1.92, 2.05 x 10^-4 | at most 3.66 x 10^-4 |
+| Every offset hits, prefix groups of four (`perf_all_hits`) | 4.61% of line rate (23.6 cycles per beat) | 4.61% of line rate (23.6 cycles per beat) | above 4% |
+| Every offset hits, eight-bucket chains of 40 strings (`perf_all_hits_chain`) | 0.44% (244.9 cycles per beat) | 0.45% (243.4 cycles per beat) | above 4% |
+| Held ingress cycles after a swap under 512 (128) flows of 64-byte frames (`swap_all_flows`) | 499 (budget 1,024) | 0 (budget 384) | 2 (3) per flow |
+
+| Unit figure | Large | Small | Target | Measured by |
 | --- | --- | --- | --- | --- |
-| Back-to-back 64-byte frames at the top level, flow tracking off, no rules | 1.000 beats per cycle | 1.000 | 1 | `make test-top` (`throughput_64`) |
-| Ingress stall cycles, one 9,000-byte frame then 200 64-byte frames | 0 | 0 | 0 | `make test-top` (`jumbo_then_small`) |
-| 64-byte frame, first ingress beat to last egress beat | 49 cycles | 53 cycles | 48 | `make test-top` (`latency_64`) |
 | Parser, back-to-back 64-byte frames | 1.000 beats per cycle | 1.000 | 1 | `make test-parser` |
+| Classifier, header records per cycle | 0.500 | 0.500 | 0.5 | `make test-classifier` |
 | Flow manager, 512 (128) flows all hitting, headers per cycle | 0.500 | 0.501 | 0.5 | `make test-flow` |
 | Flow manager, every context missing at 100-cycle latency, 256-byte frames | 0.125 headers per cycle | 0.063 | 1/8, 1/16 | `make test-flow` |
 | Matcher, full tables, random payload | 0.999 beats per cycle | 1.000 | 1 | `make test-matcher` |
-| Matcher, 64-byte frames over 512 (128) carrying flows | 1.000 beats per cycle | 1.000 | 1 | `make test-matcher` |
-| Bloom candidates per offset, classes 0, 1, 2 | 1.81, 2.16, 1.95 x 10^-4 | 2.00, 1.90, 1.85 x 10^-4 | at most 3.66 x 10^-4 | `make test-matcher` |
 | Matcher cycles per beat when every offset hits | 23.6 | 23.7 | at most 27 | `make test-matcher` |
-| Verifier cycles per beat when every offset hits, groups of one, two and four | 24.1 | 24.0 | at most 27 | `make test-verifier` |
-| Correlator cycles per packet, full tables, 64, 128, 256 and 1,514-byte frames | 2.00, 4.02, 7.32, 15.6 | 1.21, 1.91, 2.60, 4.04 | frame beats: 2, 4, 8, 48 (4, 8, 16, 95) | `make test-correlator` |
-| Correlator cycles per packet, 64 one-byte short strings, 256-byte frames | 16.2 | 7.79 | 8 (16) | `make test-correlator` |
-| Classifier, header records per cycle | 1 | 1 | 1 | `make test-classifier` |
+| Verifier cycles per beat when every offset hits, groups of one, two, four and five | 24.09 | 24.05 | at most 27 | `make test-verifier` |
+| Verifier cycles per beat, five nested strings confirmed by one bucket read | 48.03 | 47.97 | at most 27 | `make test-verifier` |
+| Verifier cycles per beat, a class-2 prefix group of 32 strings | 167.47 | 119.62 | at most 27 | `make test-verifier` |
+| Correlator cycles per packet, full tables, 64, 128, 256, 512, 1,514 and 9,000-byte frames | 1.98, 3.99, 7.28, 12.12, 15.85, 18.00 | 1.19, 1.91, 2.68, 3.48, 4.02, 4.25 | frame beats | `make test-correlator` |
+| Correlator cycles per packet, one-byte short table, 64 to 512-byte frames | 2.64, 6.69, 12.48, 20.42 | met | frame beats | `make test-correlator` |
 
-The unit figures come from each unit's own testbench.
+The stage-by-stage latency of a 64-byte frame is in the Performance section of
+`doc/interface.rst`.
 
 ## Synthesis
 
 `make synth` runs Yosys with the ASAP7 cells and RAM macros and OpenSTA at 425 MHz at
-the slow corner, unit by unit and for the whole small build, with the constraints in
-`syn/thr_top.sdc`. It runs outside CI. Its first run finished only the units below.
-The matchers of both builds, the large correlator and the whole small build did not
-finish in the time given to the run, and the whole large build was not tried.
+the slow corner, unit by unit, with the constraints in `syn/thr_top.sdc`. The RAM
+wrappers pick the macro shape by total macro area, counting the placement halo, and
+then by count. The figures below are from `make synth` runs of single units on the RTL
+of this release, except where noted. No whole build was run.
 
-| Build | Unit | Cells | Flops | Macros | Worst setup slack |
-| --- | --- | ---: | ---: | --- | ---: |
-| large | parser | 41,226 | 8,491 | 7 fakeregfile_32x46 | +528 ps |
-| large | classifier | 474,792 | 54,166 | 4 fakeregfile_64x64 | +1,097 ps |
-| large | verifier | 259,413 | 31,045 | 1,696 fakeram7_256x32, 37 fakeregfile_64x64 | -10,877 ps |
-| large | egress | 9,712 | 1,175 | 44 fakeregfile_128x64 | +842 ps |
-| large | control | 6,001 | 1,298 | none | +1,199 ps |
-| small | parser | 34,603 | 7,287 | 4 fakeregfile_32x46 | +615 ps |
-| small | classifier | 111,722 | 17,172 | none | +1,148 ps |
-| small | verifier | 203,239 | 41,470 | 200 fakeram7_256x32, 52 fakeregfile_32x46 | -1,330 ps |
-| small | correlator | 275,957 | 41,902 | 32 fakeregfile_128x64, 753 fakeregfile_32x46 | -12,427 ps |
-| small | egress | 11,949 | 745 | 4 fakeregfile_128x64, 128 fakeregfile_32x46 | +396 ps |
-| small | control | 6,013 | 1,297 | none | +1,188 ps |
+| Build | Unit | Cells | Macros | Worst setup slack |
+| --- | --- | ---: | --- | ---: |
+| large | parser | 42,131 | 7 fakeregfile_32x46 | +468 ps |
+| large | classifier | 348,557 | 7 fakeram7_128x64, 2 fakeram7_64x21, 4 fakeregfile_64x64 | +1,130 ps |
+| large | flow | 175,277 | 64 fakeregfile_128x64, 8 fakeregfile_64x64 | +133 ps |
+| large | verifier | 259,437 | 240 fakeram7_128x64, 80 fakeram7_256x256, 168 fakeram7_256x32, 37 fakeregfile_64x64 | not timed |
+| large | egress | 9,994 | 44 fakeregfile_128x64 | +731 ps |
+| large | control | 14,325 | none | +1,117 ps |
+| small | parser | 35,483 | 4 fakeregfile_32x46 | +634 ps |
+| small | classifier | 91,853 | 1 fakeram7_128x64, 9 fakeram7_64x21 | +1,183 ps |
+| small | flow | 74,557 | 16 fakeregfile_128x64, 8 fakeregfile_64x64 | +195 ps |
+| small | matcher | 694,840 | 768 fakeram7_64x21 | -6,498 ps |
+| small | verifier | 163,859 | 110 fakeram7_128x64, 60 fakeram7_64x21, 19 fakeregfile_64x64 | +634 ps |
+| small | correlator | 255,942 | 196 fakeregfile_128x64, 64 fakeregfile_64x64, 5 fakeregfile_32x46 | -870 ps |
+| small | egress | 6,118 | 28 fakeregfile_128x64 | +794 ps |
+| small | control | 14,252 | none | +1,107 ps |
 
-The flow manager of that run was the earlier pass-through, so it is left out of the
-table. The two failing units fail on one register driving the address pins of hundreds
-of macros, not on deep logic.
+The small correlator figure is from its RTL before the last walker and short-queue
+changes. The large verifier finished Yosys but its timing run was not completed. The
+large matcher and correlator were not run.
 
 ## Known issues
 
-- A 64-byte frame takes 49 cycles in the large build and 53 in the small one, against
-  the 48 allowed. `latency_64` is a known failure.
-- The correlator falls below line rate for a short table of 64 one-byte strings on
-  256-byte frames (16.2 cycles for an 8-beat frame in the large build), and it is at the
-  limit for 128-byte frames with full tables (4.02 cycles for 4 beats).
-- The requirement of a beat every cycle for 64 to 9,000-byte frames with full tables
-  and 512 active flows, the every-offset-hits throughput and the every-context-missing
-  case are measured only in the unit testbenches, not yet at the top level.
-- The signature store keeps 512 four-entry buckets per class in every lane, about
-  3 Mbit per lane over both banks in the large build, well above the plan's budget.
-- The small build's Bloom tables (2,048 bits each) are forced onto macros, two
-  fakeram7_64x21 each, but no finished synthesis run of the small matcher confirms the
-  macro count (design-review finding 13).
-- The top-level harness can inject context read errors, but no top-level test uses it,
-  and context memory is not compared with the model's image. Read and write errors
-  are covered in the flow manager's own testbench.
-- A swap under 512-flow traffic with the held ingress cycles measured (design-review
-  finding 10) and a swap at every tail start position (second-review case F) are not
-  yet covered at the top level.
+- With full tables the large build stalls ingress on 128 and 256-byte frames (0.879
+  and 0.884 beats per cycle in `perf_full_tables`), although the rule correlator alone
+  keeps line rate on such frames (3.99 and 7.28 cycles per packet in its testbench).
+  The unit that holds ingress has not yet been found.
+- With the short table of 64 one-byte strings the large build runs at 0.821, 0.475,
+  0.467 and 0.603 beats per cycle on 64, 128, 256 and 512-byte frames
+  (`perf_short_bytes`). The short-event stream from the matcher carries four events a
+  transfer and its end marker in a transfer of its own, and the correlator keeps pace
+  with that stream (its testbench checks cycles against transfers). A stream of eight
+  events a transfer would also need 32 rule-list banks or twelve expanders, which a
+  trial outside this release put at 2.49, 5.75 and 9.43 cycles for 2, 4 and 8 beats.
+- With every context missing at 100-cycle latency, the large build runs at 0.526
+  beats per cycle on 256-byte frames at the top level (`perf_context_miss`), while the
+  flow manager alone takes a header every eight cycles, its line rate, in its own
+  testbench. The small build meets the target. The cause has not yet been found.
+- When every offset hits and the hit windows lead into prefix groups that span a chain,
+  each candidate walks the whole chain: 0.44% (large) and 0.45% (small) of line rate with
+  eight-bucket chains of 40 strings (`perf_all_hits_chain`). A class-2 group of 32 strings takes
+  167 (large) and 120 (small) cycles per beat in the verifier testbench. Five nested
+  strings confirmed by one bucket read take two merge cycles, 48 cycles per beat,
+  because the verified beat has four event slots per lane. Five slots per lane would
+  widen the correlator's event filter and is not done.
+- The throughput targets assume the rule lists of full tables and fewer than one fired
+  rule per cycle. Longer lists on one-byte strings, or traffic that fires more rules,
+  can fall below line rate. Neither case is measured.
+- The small build meets the 64-byte latency of 48 cycles with no margin. The rule
+  correlator takes 14 of them, from the verifier's end marker to the verdict.
+- The classifier takes a header every two cycles, the same rate as the flow context
+  manager. After a stall that leaves N header records queued in the parser,
+  back-to-back 64-byte frames keep their class vectors 2N cycles late.
+- 425 MHz is not met everywhere. The small matcher misses by 6,498 ps on the fan-out of
+  the table request to about 20,000 H3 seed flops, and by 420 ps in the candidate
+  builder. The small correlator misses by 870 ps on the verdict builder's pick of
+  completed rules across 32 banks, measured before its last walker changes. The large
+  matcher and correlator were not run, the large verifier was not timed, and no whole
+  build was run. `make pnr`, the gate-level checks and release 1.0 wait for timing.
+- Coverage does not run in CI, because the instrumented builds of every test took too
+  long beside the other checks, and `make coverage` has not yet been run to its end. A
+  partial run of the unit testbenches (matcher, correlator and top level missing) gave
+  86.4% of lines and 89.8% of branches. The cover points `c_counter_snapshot_carry` and
+  `c_verdict_fifo_full` were never hit in it. The figures are in `doc/verification.rst`.
+- The flow cache, read-slot and match-stream proofs are bounded (depths 16, 13 and 15),
+  because their unbounded runs did not finish in 20 minutes. At depth 13 the read-slot
+  proof does not reach a read that completes while the other slot is open.
+- m017 is waived as equivalent (`dv/mutants/waived.tsv`). m021 survives its test and
+  is proved equivalent by a Yosys `equiv_induct` script rather than by eqy, whose split
+  of the matcher did not finish, and only in the small build. m022 is killed by the
+  large build's matcher test, although its script proves it equivalent in the small
+  build, so equivalence in one build says nothing of the other.
+- `make soak` (50,000 frames per build on four seeds) has not been run yet. CI runs
+  `random_long`, 2,000 frames per build.
+- The top-level random run injects context read errors only on the first segment of a
+  context never used before. The other read and write error cases are directed, in
+  `context_errors`. The context image check does not compare the tail hit vector or
+  tail bytes beyond the valid length.
 - The carry of a counter into its high word is tested only in the control testbench,
   because reaching 2^32 events at the top level takes too long.
 - The pipeline Murphi model runs at a reduced size. `doc/flow_protocol.rst` lists what
   it leaves out.
-- 425 MHz is not met. The verifier's signature-store address fans out from one
-  register to every store macro of a lane (-10.9 ns in the large build) and the
-  correlator's bounds-copy address does the same (-12.4 ns in the small build). Both
-  need registered copies of the address. The matcher, the large correlator, the flow
-  manager and the whole builds have no timing figure yet, and `make pnr` is not built.
-- The large classifier is 474,792 cells, because every class entry and its address and
-  range selections are held in flops. It needs an architecture review.
-- The RAM wrappers pick the macro shape with the fewest unused bits, which gives 753
-  fakeregfile_32x46 tiles in the small correlator, where fewer larger tiles would take
-  less area.
-- Line and branch coverage is not measured.
 - Yosys's check pass does not finish on the flattened design in CI time, so `elab`
   checks each module on its own. Combinational loops that cross module boundaries are
   left to Verilator's lint.
-- Of the 30 mutants, the 25 of every unit but the matcher run in CI. All of them are
-  killed except m017, which is waived as equivalent (`dv/mutants/waived.tsv`). The
-  matcher's m021 and m022 survive. Both widen a loop to an index outside its array and
-  look equivalent, but an eqy proof or a test is still needed. Its m020 ran past the
-  wall-clock limit on a loaded machine. So the matcher's mutants are not in CI yet.
+- CI takes about 35 minutes of checks on this 8-core machine, against the aim of half
+  an hour. The top-level tests of both builds are the longest part (35 minutes, run
+  side by side with the unit tests), then the mutants (28 minutes), lint (7) and elab
+  (7).
