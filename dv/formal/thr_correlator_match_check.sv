@@ -14,10 +14,13 @@ module thr_correlator_match_check
     input logic                  i_class_push,
     input logic                  i_class_bit,
     input logic                  i_verdict_ready,
-    input logic                  i_match_ready
+    input logic                  i_match_ready,
+    input logic [FREE_BANKS-1:0] i_watch
 );
 
   localparam int TAG_W = 2;
+  localparam int FIRST_BIT = RULE_ID_W - 1;
+  localparam int SECOND_BIT = RULE_ID_W - 2;
 
   logic       [ SUB_BANKS-1:0]            fire_valid;
   logic       [ SUB_BANKS-1:0]            fire_ready;
@@ -38,6 +41,42 @@ module thr_correlator_match_check
   logic                                   seen_r;
   logic       [ PKT_NUM_W-1:0]            last_pkt_r;
   logic       [ PKT_NUM_W-1:0]            pkt_step;
+  logic       [ PKT_NUM_W-1:0]            closed_r;
+  logic                                   numbers_apart;
+  logic                                   close_seen;
+  logic       [FREE_BANKS-1:0]            offer_start;
+  logic       [FREE_BANKS-1:0]            first_pick;
+  logic       [FREE_BANKS-1:0]            second_pick;
+  logic       [FREE_BANKS-1:0]            first_mark;
+  logic       [FREE_BANKS-1:0]            second_mark;
+  logic       [FREE_BANKS-1:0]            held_first_r;
+  logic       [FREE_BANKS-1:0]            held_second_r;
+  logic                                   first_chosen_r;
+  logic                                   first_closed_r;
+  logic                                   second_chosen_r;
+  logic                                   first_out_r;
+  logic                                   second_out_r;
+  logic                                   record_first;
+  logic                                   record_second;
+
+  // Watch two rules, the second offered after the packet of the first has
+  // closed. Each is the lowest bank that starts a rule offer with i_watch set
+  // while the watch is free, and it carries its mark in a high rule ID bit.
+  always_comb begin
+    logic first_taken;
+    logic second_taken;
+    first_taken  = first_chosen_r;
+    second_taken = second_chosen_r || !first_closed_r;
+    for (int sub = 0; sub < FREE_BANKS; sub++) begin
+      offer_start[sub] = !pending_r[sub] && i_fire_push[sub] && (i_fire_rule[sub] || !i_fire_marker[sub]);
+      first_pick[sub]  = offer_start[sub] && i_watch[sub] && !first_taken;
+      second_pick[sub] = offer_start[sub] && i_watch[sub] && !second_taken;
+      first_taken      = first_taken || first_pick[sub];
+      second_taken     = second_taken || second_pick[sub];
+      first_mark[sub]  = pending_r[sub] ? held_first_r[sub] : first_pick[sub];
+      second_mark[sub] = pending_r[sub] ? held_second_r[sub] : second_pick[sub];
+    end
+  end
 
   // Offer each free bank's rules and markers, tagged with the bank's packet
   // count, and hold every offer until it is taken. The other banks have no
@@ -53,6 +92,8 @@ module thr_correlator_match_check
       fire[sub].valid = pending_r[sub] ? held_rule_r[sub] : (i_fire_rule[sub] || !i_fire_marker[sub]);
       fire[sub].marker = pending_r[sub] ? held_marker_r[sub] : i_fire_marker[sub];
       fire[sub].rule = RULE_ID_W'(tag_r[sub]);
+      fire[sub].rule[FIRST_BIT] = first_mark[sub];
+      fire[sub].rule[SECOND_BIT] = second_mark[sub];
       fire[sub].header_class = '0;
     end
   end
@@ -81,20 +122,38 @@ module thr_correlator_match_check
   assign record   = match_rec_t'(match_data);
   assign pkt_step = record.pkt_num - last_pkt_r;
 
-  // Hold offers and count each bank's packets
+  // Packet numbers are compared modulo 2^16 and alias once half of that range
+  // has closed, so the order is judged while fewer packets than that have closed
+  assign numbers_apart = !closed_r[PKT_NUM_W-1];
+
+  assign close_seen    = fire_valid[0] && fire_ready[0] && fire[0].marker;
+  assign record_first  = match_valid && record.rule_id[FIRST_BIT];
+  assign record_second = match_valid && record.rule_id[SECOND_BIT];
+
+  // Hold offers and count packets
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      pending_r     <= '0;
-      held_rule_r   <= '0;
-      held_marker_r <= '0;
-      tag_r         <= '0;
-      seen_r        <= 1'b0;
-      last_pkt_r    <= '0;
+      pending_r       <= '0;
+      held_rule_r     <= '0;
+      held_marker_r   <= '0;
+      tag_r           <= '0;
+      seen_r          <= 1'b0;
+      last_pkt_r      <= '0;
+      closed_r        <= '0;
+      held_first_r    <= '0;
+      held_second_r   <= '0;
+      first_chosen_r  <= 1'b0;
+      first_closed_r  <= 1'b0;
+      second_chosen_r <= 1'b0;
+      first_out_r     <= 1'b0;
+      second_out_r    <= 1'b0;
     end else begin
       for (int sub = 0; sub < FREE_BANKS; sub++) begin
         pending_r[sub]     <= fire_valid[sub] && !fire_ready[sub];
         held_rule_r[sub]   <= fire[sub].valid;
         held_marker_r[sub] <= fire[sub].marker;
+        held_first_r[sub]  <= first_mark[sub];
+        held_second_r[sub] <= second_mark[sub];
         if (fire_valid[sub] && fire_ready[sub] && fire[sub].marker) begin
           tag_r[sub] <= tag_r[sub] + 1'b1;
         end
@@ -102,6 +161,18 @@ module thr_correlator_match_check
       if (match_valid && i_match_ready) begin
         seen_r     <= 1'b1;
         last_pkt_r <= record.pkt_num;
+      end
+      if (close_seen && numbers_apart) begin
+        closed_r <= closed_r + 1'b1;
+      end
+
+      // Follow the watched rules to the stream
+      first_chosen_r  <= first_chosen_r || first_pick != '0;
+      first_closed_r  <= first_closed_r || ((first_chosen_r || first_pick != '0) && close_seen);
+      second_chosen_r <= second_chosen_r || second_pick != '0;
+      if (i_match_ready) begin
+        first_out_r  <= first_out_r || record_first;
+        second_out_r <= second_out_r || record_second;
       end
     end
   end
@@ -120,8 +191,10 @@ module thr_correlator_match_check
 
   c_second_packet : cover property (@(posedge i_clk) checking && match_valid && record.pkt_num == PKT_NUM_W'(1));
   a_record_of_its_packet : assert property (@(posedge i_clk) !checking || !match_valid || record.rule_id[TAG_W-1:0] == record.pkt_num[TAG_W-1:0]);
-  a_records_in_packet_order : assert property (@(posedge i_clk) !checking || !match_valid || !seen_r || !pkt_step[PKT_NUM_W-1]);
+  a_records_in_packet_order : assert property (@(posedge i_clk) !checking || !numbers_apart || !match_valid || !seen_r || !pkt_step[PKT_NUM_W-1]);
   a_record_last : assert property (@(posedge i_clk) !checking || !match_valid || match_last);
+  a_watched_in_order : assert property (@(posedge i_clk) !checking || !record_first || !second_out_r);
+  c_watched_in_order : cover property (@(posedge i_clk) checking && record_second && first_out_r);
 `endif
   // verilog_format: on
 

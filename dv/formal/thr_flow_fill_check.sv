@@ -157,6 +157,7 @@ module thr_flow_fill_check
 `ifdef FORMAL
   logic checking;
   logic reset_seen_r = 1'b0;
+  logic other_open;
 
   // Check only once a reset has been applied
   always_ff @(posedge i_clk) begin
@@ -165,8 +166,12 @@ module thr_flow_fill_check
 
   assign checking = i_rst_n && reset_seen_r;
 
+  // A slot closes on the memory side before its last beat is written, so the
+  // overlap is seen on the other slots only
+  assign other_open = (open_r & ~(READ_SLOTS'(1) << write_id)) != '0;
+
   c_read_written : cover property (@(posedge i_clk) checking && write_valid && write_last);
-  c_both_slots_open : cover property (@(posedge i_clk) checking && open_r == '1 && write_valid && write_last);
+  c_read_written_other_open : cover property (@(posedge i_clk) checking && write_valid && write_last && other_open);
   a_slot_data_to_owner : assert property (@(posedge i_clk) !checking || !write_valid || write_entry == owner_r[write_id]);
   a_slot_beats_in_order : assert property (@(posedge i_clk) !checking || !write_valid || (write_beat == written_r[write_id] && write_last == (write_beat == BEAT_W'(CTX_BEATS - 1))));
   a_no_ar_on_open_slot : assert property (@(posedge i_clk) !checking || !arvalid || !open_r[arid] || !i_arready);

@@ -1,18 +1,25 @@
 # Flow cache entries: one per index, kept while pinned, read after write-back
 #
-# Checks every trace of 16 cycles from reset (abc bmc3, bounded) with four
-# cache entries, 3-bit context indices, two packets in flight and two
-# write-back tags in use.
+# Four cache entries, 3-bit context indices, two packets in flight and two
+# write-back tags in use. The prove task holds for every cycle (k-induction of
+# length 2) with the invariants bound in thr_flow_lookup_inv.sv. The cover task
+# reaches a hit, an eviction and a read woken by its write-back.
+
+[tasks]
+prove
+cover
 
 [options]
-mode bmc
-depth 16
+prove: mode prove
+prove: depth 2
+cover: mode cover
+cover: depth 16
 
 [engines]
-abc bmc3
+smtbmc bitwuzla
 
 [script]
-read_slang -D SYNTHESIS -D FORMAL -D THR_FORMAL thr_pkg.sv thr_flow_pkg.sv thr_flow_lookup.sv thr_flow_lookup_check.sv --top thr_flow_lookup_check
+read_slang -D SYNTHESIS -D FORMAL -D THR_FORMAL thr_pkg.sv thr_flow_pkg.sv thr_flow_lookup.sv thr_flow_lookup_check.sv thr_flow_lookup_inv.sv --top thr_flow_lookup_check
 prep -top thr_flow_lookup_check
 memory_map
 opt -full
@@ -22,3 +29,4 @@ rtl/thr_pkg.sv
 rtl/flow/thr_flow_pkg.sv
 rtl/flow/thr_flow_lookup.sv
 dv/formal/thr_flow_lookup_check.sv
+dv/formal/thr_flow_lookup_inv.sv
