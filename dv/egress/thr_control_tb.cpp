@@ -7,6 +7,7 @@
 #include <map>
 #include <memory>
 #include <random>
+#include <set>
 #include <string>
 #include <tuple>
 #include <vector>
@@ -62,7 +63,8 @@ const int kReqTableLsb = kReqIndexLsb + 16;
 const int kReqBankBit = kReqTableLsb + 8;
 const int kReqWriteBit = kReqBankBit + 1;
 
-const uint64_t kWatchdogCycles = 2000000;
+// The six carries of the counter test alone take 3.2 million cycles
+const uint64_t kWatchdogCycles = 4000000;
 
 uint32_t config_value() {
   return uint32_t(kBuild.beat_bytes) | uint32_t(kBuild.lanes) << 8 | uint32_t(kBuild.small) << 16;
@@ -879,12 +881,32 @@ void test_counters(Bench& bench) {
 
   // Carry into the high word, read while the counter moves. Every increment
   // is 8,191 rules, so a read that tore across the carry is not a multiple.
+  // Near each carry the snapshots run back to back, one every six cycles, and
+  // each of the six carries starts them one cycle later than the one before.
+  // Together the low reads then land on every cycle near a carry, which the
+  // check at the end confirms in case the register slave's pace changes.
   bench.reset(5);
+  bench.ready_percent = 100;
   const uint64_t step = 8191;
+  const int kCarries = 6;
+  const int kLead = 30;
+  const int kSweep = 16;
+  const uint64_t last_carry = uint64_t(kCarries) << 32;
+  struct Snapshot {
+    int low_id;
+    int high_id;
+    uint64_t issued_at;
+    bool near_carry;
+  };
+  std::deque<Snapshot> open;
+  std::set<int64_t> offsets;
   uint64_t counted = 0;
-  int low_id = -1;
-  int high_id = -1;
-  uint64_t issued_at = 0;
+  int carry = 1;
+  bool train = false;
+  uint64_t carry_cycle = 0;
+  int train_snapshots = 0;
+  int64_t first_offset = 0;
+  int64_t last_offset = 0;
   int snapshots = 0;
   CounterEvents events;
   events.leave = true;
@@ -892,38 +914,84 @@ void test_counters(Bench& bench) {
   events.bytes = 1;
   bench.start_packet();
   bench.step();
-  for (int cycle = 0; counted < (uint64_t(1) << 32) + 40 * step; ++cycle) {
+  for (int cycle = 0; counted < last_carry + 40 * step || train || !open.empty(); ++cycle) {
+    // Start the train a set number of cycles before the event that carries
+    const uint64_t boundary = uint64_t(carry) << 32;
+    const uint64_t remaining = carry <= kCarries ? (boundary - counted + step - 1) / step : 0;
+    if (!train && carry <= kCarries && remaining == uint64_t(kLead - (carry - 1))) {
+      train = true;
+      carry_cycle = bench.cycle() + remaining - 1;
+      train_snapshots = 0;
+    }
+
     bench.start_packet();
     drive_counters(bench, events);
     bench.step();
     counted += step;
-    if (high_id < 0 && cycle % 20000 == 7) {
-      issued_at = counted;
-      low_id = bench.issue_read(uint16_t(kCounterFirst + 8 * 3));
-      high_id = bench.issue_read(uint16_t(kCounterFirst + 8 * 3 + 4));
+    if (carry <= kCarries && counted >= boundary) ++carry;
+
+    // Issue a snapshot now and then, and back to back during a train
+    const bool quiet = carry > kCarries || remaining > uint64_t(kLead + 100);
+    const bool low_answered = !open.empty() && bench.read_response(open.back().low_id).resp >= 0;
+    const bool train_issue = train && bench.cycle() <= carry_cycle + kLead &&
+                             (open.empty() || (open.size() == 1 && low_answered));
+    if (train_issue || (!train && quiet && open.empty() && cycle % 20000 == 7)) {
+      const int low_id = bench.issue_read(uint16_t(kCounterFirst + 8 * 3));
+      const int high_id = bench.issue_read(uint16_t(kCounterFirst + 8 * 3 + 4));
+      open.push_back(Snapshot{low_id, high_id, counted, train});
     }
-    if (high_id >= 0 && bench.read_response(high_id).resp >= 0) {
-      const uint64_t value = uint64_t(bench.read_response(high_id).data) << 32 | bench.read_response(low_id).data;
-      char text[160];
-      std::snprintf(text, sizeof text, "counter 3 snapshot %llu between %llu and %llu and a multiple of %llu",
-                    (unsigned long long)value, (unsigned long long)(issued_at - 4 * step),
+
+    // Check every answered snapshot against the count
+    while (!open.empty() && bench.read_response(open.front().high_id).resp >= 0) {
+      const Snapshot& snapshot = open.front();
+      const Response& low = bench.read_response(snapshot.low_id);
+      const Response& high = bench.read_response(snapshot.high_id);
+      const uint64_t value = uint64_t(high.data) << 32 | low.data;
+      char text[200];
+      std::snprintf(text, sizeof text,
+                    "counter 3 snapshot %llu between %llu and %llu and a multiple of %llu",
+                    (unsigned long long)value, (unsigned long long)(snapshot.issued_at - 4 * step),
                     (unsigned long long)counted, (unsigned long long)step);
-      bench.check(value % step == 0 && value + 4 * step >= issued_at && value <= counted, text);
-      high_id = -1;
+      bench.check(low.resp == kOkay && high.resp == kOkay, "counter 3 snapshot answered an error");
+      bench.check(value % step == 0 && value + 4 * step >= snapshot.issued_at && value <= counted, text);
+      if (snapshot.near_carry) {
+        const int64_t offset = int64_t(low.cycle) - int64_t(carry_cycle);
+        offsets.insert(offset);
+        if (train_snapshots == 0) first_offset = offset;
+        last_offset = offset;
+        ++train_snapshots;
+      }
+      open.pop_front();
       ++snapshots;
     }
+
+    // Report the train once its last snapshot is in
+    if (train && open.empty() && bench.cycle() > carry_cycle + kLead) {
+      train = false;
+      std::printf("  carry %d of counter 3: %d snapshots, low words answered %lld to %lld cycles from it\n",
+                  carry - 1, train_snapshots, (long long)first_offset, (long long)last_offset);
+    }
   }
+  bench.ready_percent = 70;
   drive_counters(bench, CounterEvents{});
   bench.leave_packet(0);
   bench.step();
   bench.idle(5);
   const uint64_t value = read_counter(bench, 3);
   char text[120];
-  std::snprintf(text, sizeof text, "counter 3 reads %llu after the carry, expected %llu", (unsigned long long)value,
+  std::snprintf(text, sizeof text, "counter 3 reads %llu after the carries, expected %llu", (unsigned long long)value,
                 (unsigned long long)counted);
   bench.check(value == counted, text);
   bench.check(snapshots > 20, "too few snapshots taken while counting");
-  std::printf("  %d snapshots of counter 3 across the carry into the high word\n", snapshots);
+
+  // Every cycle near a carry must have had a low read answered in it
+  int missed = 0;
+  for (int offset = -kSweep; offset <= kSweep; ++offset) missed += offsets.count(offset) == 0;
+  char sweep[120];
+  std::snprintf(sweep, sizeof sweep, "%d of the %d cycles within %d of a carry had no low read answered",
+                missed, 2 * kSweep + 1, kSweep);
+  bench.check(missed == 0, sweep);
+  std::printf("  %d snapshots of counter 3 across %d carries into the high word\n", snapshots, kCarries);
 }
 
 void test_reset_in_access(Bench& bench, Image& image) {
