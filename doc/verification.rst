@@ -60,11 +60,9 @@ Testbenches
        the model, register map, table access, swaps, resets and throughput
    * - ``make formal``
      - ``dv/formal/``
-     - SymbiYosys proofs: the candidate queue loses and duplicates nothing and egress
-       keeps frame order with one verdict a frame (unbounded), a held egress beat leaves
-       within three cycles (depth 18), at most one cache entry per context index and no
-       memory read ahead of an unacknowledged write-back (depth 16), read-slot data only
-       into its own entry (depth 13), match records in packet order (depth 15)
+     - SymbiYosys proofs at the sizes of ``THR_FORMAL``, all unbounded except the egress
+       progress proof, with a cover task next to each flow and match-stream proof (see
+       Formal proofs)
    * - ``make mutants``
      - ``dv/mutants/``
      - Each planted one-line fault must be caught by its unit's test, or proved
@@ -77,12 +75,15 @@ Coverage
 --------
 
 ``make coverage`` builds every unit testbench and the top-level testbench with
-Verilator's line, branch and user coverage, runs ``make test`` on those builds and then
-runs ``make coverage-report``. The report reads the data files with
-``verilator_coverage``. It merges the two builds and every testbench, so a line counts
-as covered when any test of either build reached it. Instance names are dropped before
-the merge for the same reason, and a line of a module counts once, however many
-instances the module has. Lines under ``ifdef THR_SMALL`` are covered by the small
+Verilator's line, branch and user coverage, runs the tests of ``make test`` on those
+builds and then runs ``make coverage-report``. The unit tests run first. The two
+instrumented top-level builds follow one after the other, because each needs over a
+gigabyte per compiler process, and the top-level tests run last. Pass
+``TB_BUILD_JOBS=2`` to limit the compile jobs of each top-level build. The report reads
+the data files with ``verilator_coverage``. It merges the two builds and every
+testbench, so a line counts as covered when any test of either build reached it.
+Instance names are dropped before the merge for the same reason, and a line of a module
+counts once, however many instances the module has. Lines under ``ifdef THR_SMALL`` are covered by the small
 build and the others by the large one.
 
 ``make coverage-report`` fails when:
@@ -111,9 +112,11 @@ Results
 
 The figures below are line and branch points as ``verilator_coverage`` counts them,
 from the unit testbenches of both builds. They were taken before the two exclusions
-were added, so every miss of ``prim`` is a line of ``pick_plan``. The matcher and
-correlator testbenches and the top-level tests have not yet been run instrumented to
-the end, so their figures and the total of the whole RTL are still open.
+were added, so every miss of ``prim`` is a line of ``pick_plan``. The flow figures are
+newer and come from ``make coverage`` on the flow manager as it is now, which has more
+lines than before. The matcher and correlator testbenches and the top-level tests have
+not yet been run instrumented to the end, so their figures and the total of the whole
+RTL are still open.
 
 .. list-table::
    :header-rows: 1
@@ -131,8 +134,8 @@ the end, so their figures and the total of the whole RTL are still open.
      - 44 of 44 (100%)
      - 58 of 58 (100%)
    * - flow
-     - 97 of 97 (100%)
-     - 178 of 178 (100%)
+     - 95 of 102 (93.1%)
+     - 176 of 178 (98.9%)
    * - verifier
      - 109 of 110 (99.1%)
      - 139 of 146 (95.2%)
@@ -224,6 +227,33 @@ bind file but missing from the data fails the report, as does a point with no hi
      - ``thr_control_counters``
      - A low read takes place while the counter's carry into its high half is pending
 
+Full verdict FIFO and counter carry
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The top-level test ``verdict_fifo_full`` is written for ``c_verdict_fifo_full``. It
+holds egress while 876 one-beat frames wait at ingress, so that the packet limit of the
+packet buffer is reached long before its beat limit. Ingress must take at least 512 and
+at most 576 frames before it is held (512 waiting in the packet buffer and 64 between
+the first beat and the verdict). Egress is then ready in 3% of cycles until 200 frames
+have left, so that every verdict slot that frees fills again at once, and the rest
+drains at full rate. Frames, verdicts, order and counters are compared with the model
+as in every top-level test. At seed 1 the large build takes 514 frames before it holds
+ingress. The test takes 11,274 cycles when it follows a test that loaded the same
+tables, and 236,072 cycles when it runs alone and loads every table first.
+
+No top-level test reaches ``c_counter_snapshot_carry``. The counters are read-only and
+clear only at reset, so the only way to a carry is to count up to it. The counter that
+grows fastest is the byte counter, which needs 2^32 bytes to leave egress. That takes
+134,217,728 cycles at a full beat every cycle in the large build and twice as many in
+the small one. The large top-level testbench runs at about 3,500 cycles per second of
+processor time, so the carry would take over ten hours. The point is left to the
+control testbench, which drives the counter events itself. It counts counter 3 through
+six carries into the high half and issues back-to-back low and high reads from 30
+cycles before each carry to 30 after, each carry starting one cycle later than the one
+before, so that some low read is answered in every cycle within 16 of a carry. The test
+fails if one of those cycles has none. An instrumented run of ``make test-egress`` hits
+``c_counter_snapshot_carry`` once in each build.
+
 Requirements
 ------------
 
@@ -241,7 +271,8 @@ behind it they exercised.
    * - Every packet leaves byte-identical, in order, with exactly one verdict
      - Every top-level test compares each egress frame and verdict with the model.
        ``make test-egress`` checks order, limits and the verdict join at random
-       backpressure
+       backpressure. Top-level ``verdict_fifo_full`` holds egress until 512 verdicts
+       wait
      - ``c_packet_buffer_full``, ``c_verdict_fifo_full``
    * - Every occurrence of a loaded string in in-order TCP payload is reported,
        including occurrences across segments
@@ -311,7 +342,7 @@ behind it they exercised.
      - ``make test-matcher``, ``make test-verifier``
      - ``c_candidate_queue_full``
    * - A 64-byte packet leaves within 48 cycles
-     - Top-level ``latency_64``, a known failure
+     - Top-level ``latency_64``
      - None
    * - The candidate queue loses and duplicates nothing
      - ``make formal``, and the same properties as SVA in the queue order check of
@@ -362,7 +393,7 @@ Corner cases
      - ``make test-verifier`` (groups of one to five and longer), ``make test-tables``
      - ``c_chain_length_1`` to ``c_chain_length_8``
    * - Full candidate queue, full packet buffer, full verdict FIFO
-     - ``make test-verifier``, ``make test-egress``
+     - ``make test-verifier``, ``make test-egress``, top-level ``verdict_fifo_full``
      - ``c_candidate_queue_full``, ``c_packet_buffer_full``, ``c_verdict_fifo_full``
    * - Counter snapshots
      - Control test ``counters`` of ``make test-egress``, top-level ``counters``
@@ -446,6 +477,75 @@ The numbers and letters are those of the two tables of the design review.
        behind it hit``, ``make model``
      - ``c_flow_miss_waits_writeback``
 
+Formal proofs
+-------------
+
+``make formal`` runs ten SymbiYosys tasks in turn. It prints each result with its kind
+and time, and the step at which each cover statement is first reached. The whole run
+takes about 80 seconds. The proofs use the reduced sizes set by the define
+``THR_FORMAL`` in ``thr_pkg``: four cache entries, 3-bit context indices, two read
+slots, two packets in flight, a 4-beat packet buffer and two egress packets.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 22 54
+
+   * - Task
+     - Kind
+     - What it shows
+   * - ``verifier_queue-flops``, ``verifier_queue-ram``
+     - unbounded (abc pdr)
+     - The candidate queue loses, duplicates and reorders nothing, on four 4-bit
+       entries held in flops and in RAM
+   * - ``egress-order``
+     - unbounded (abc pdr)
+     - Egress releases frames in ingress order with exactly one verdict each, and the
+       credit and buffer counts stay within their limits
+   * - ``egress-progress``
+     - bounded, depth 18 (abc bmc3)
+     - A held beat whose verdict is in leaves within three cycles while the egress
+       ready is low for at most two cycles in a row
+   * - ``flow_lookup-prove``
+     - unbounded (k-induction of length 2)
+     - At most one cache entry per context index, no entry reassigned while it is
+       pinned, waiting or filling, a hit only on an entry of the same index, and no
+       memory read ahead of an unacknowledged write-back of the same index
+   * - ``flow_fill-prove``
+     - unbounded (k-induction of length 2)
+     - The beats of a read slot are written in order, with the last one marked, and
+       only into the entry that issued the read. No read is issued on an open slot.
+   * - ``correlator_match-prove``
+     - unbounded (k-induction of length 2)
+     - Every record carries its own packet's number. For any two rules of different
+       packets, the record of the earlier packet leaves first. The packet-number step
+       between consecutive records is checked while fewer than 32,768 packets have
+       closed.
+   * - ``flow_lookup-cover``
+     - cover, depth 16
+     - A hit (step 4), an eviction (step 11) and a read woken by its write-back
+       (step 15)
+   * - ``flow_fill-cover``
+     - cover, depth 12
+     - A read whose last beat is written while the other slot is open (step 8)
+   * - ``correlator_match-cover``
+     - cover, depth 10
+     - A record of the second packet (step 6) and both watched records in order
+       (step 7)
+
+The k-induction tasks use bitwuzla. They hold only with the invariants in
+``thr_flow_lookup_inv.sv``, ``thr_flow_fill_inv.sv`` and ``thr_correlator_match_inv.sv``,
+which relate each unit's internal registers to the state that its check keeps. Every
+invariant is proved as well. An RTL change that breaks an invariant fails the proof
+even if the property itself still holds, and the invariant must then be corrected. A
+renamed register fails the elaboration of the proof.
+
+The match-stream order is judged on two rules that the solver chooses freely, the
+second offered after the packet of the first has closed, so the proof holds for every
+such pair. The packet numbers alone cannot show the order, because 16-bit numbers
+alias once two records are 32,768 packets apart. The pair check exists only in the
+proof. The Verilator tests check the same order with the RTL assertion
+``a_match_packet_order``.
+
 Continuous integration
 ----------------------
 
@@ -465,11 +565,11 @@ lives in ``build/ccache``.
 Known gaps
 ----------
 
-- ``c_counter_snapshot_carry`` is never hit. The control testbench reads counters
-  across the carry into the high half, but never in the cycle in which the carry is
-  pending, so ``make coverage-report`` fails on it.
-- ``c_verdict_fifo_full`` is never hit by the egress testbench, and it fails the report
-  until a test holds 512 verdicts behind a stalled egress.
+- ``c_verdict_fifo_full`` is never hit by the egress testbench. The top-level test
+  ``verdict_fifo_full`` is written to hit it, and its hit is confirmed only by an
+  instrumented run of the top level.
+- No top-level test can reach ``c_counter_snapshot_carry`` in reasonable time, as
+  described under Cover points. Only the control testbench hits it.
 - The figures of the matcher and correlator and of the top-level tests are not
   measured yet, so the 90% check of the whole RTL has not been passed.
 - The exclusions name line ranges, so an edit of ``thr_ram_1p.sv`` or

@@ -1285,6 +1285,72 @@ void test_latency_64(Bench& bench) {
   bench.check(latency <= 48, "latency " + std::to_string(latency) + " cycles, target 48");
 }
 
+// Frame of one beat, mostly an Ethernet header cut short so that the parser flags it
+Frame one_beat_frame(Bench& bench) {
+  int beat_bytes = bench.build().beat_bytes;
+  Frame frame;
+  frame.bytes.resize(1 + bench.draw() % beat_bytes);
+  for (auto& byte : frame.bytes) byte = static_cast<uint8_t>(bench.draw());
+  const uint16_t types[] = {0x0800, 0x86DD, 0x8100, 0x88A8};
+  if (frame.bytes.size() >= 14 && bench.draw() % 5 != 0) {
+    uint16_t type = types[bench.draw() % 4];
+    frame.bytes[12] = static_cast<uint8_t>(type >> 8);
+    frame.bytes[13] = static_cast<uint8_t>(type);
+  }
+  frame.summary = "one-beat frame";
+  set_beat_errors(frame, beat_bytes, bench.rng(), 5);
+  return frame;
+}
+
+// Run until ingress has taken no beat for the given number of cycles
+void run_until_ingress_held(Bench& bench, uint64_t quiet) {
+  uint64_t beats = bench.ingress_beats;
+  uint64_t since = bench.cycle();
+  while (bench.cycle() - since < quiet) {
+    bench.tick();
+    if (bench.ingress_beats != beats) {
+      beats = bench.ingress_beats;
+      since = bench.cycle();
+    }
+  }
+}
+
+void test_verdict_fifo_full(Bench& bench) {
+  constexpr uint64_t kVerdicts = 512;
+  constexpr uint64_t kInFlight = 64;
+  constexpr uint64_t kTrickled = 200;
+  full_rate_setup(bench, false);
+  const uint64_t sent_before = bench.ingress_packets();
+  const uint64_t out_before = bench.egress_packets;
+
+  // Fill the packet buffer with one-beat frames behind a held egress
+  bench.egress_ready.hold = true;
+  const uint64_t frames = kVerdicts + kInFlight + kTrickled + 100;
+  for (uint64_t i = 0; i < frames; ++i) bench.send(one_beat_frame(bench));
+  run_until_ingress_held(bench, 2000);
+  uint64_t accepted = bench.ingress_packets() - sent_before;
+  bench.note(std::to_string(accepted) + " one-beat frames accepted with egress held");
+  bench.check(bench.egress_packets == out_before, "a frame left while egress was held");
+  bench.check(accepted >= kVerdicts, "ingress held at " + std::to_string(accepted) + " packets, below the " +
+                                         std::to_string(kVerdicts) + " that the verdict FIFO holds");
+  bench.check(accepted <= kVerdicts + kInFlight,
+              "ingress took " + std::to_string(accepted) + " packets, above " + std::to_string(kVerdicts) +
+                  " waiting and " + std::to_string(kInFlight) + " in flight");
+
+  // Let frames out one at a time, so that each freed verdict slot fills again
+  bench.egress_ready = Readiness{3, 0, 0};
+  uint64_t trickle_start = bench.cycle();
+  while (bench.egress_packets - out_before < kTrickled) bench.tick();
+  bench.note(std::to_string(kTrickled) + " frames let out one at a time in " +
+             std::to_string(bench.cycle() - trickle_start) + " cycles");
+
+  // Release egress and compare everything
+  bench.egress_ready = Readiness{};
+  drain_with_progress(bench);
+  bench.check(bench.totals().packets == frames, "only " + std::to_string(bench.totals().packets) + " of " +
+                                                    std::to_string(frames) + " frames left egress");
+}
+
 void test_rules_basic(Bench& bench) {
   std::vector<std::string> rule_files = list_cases(".rules");
   if (rule_files.empty()) throw TestFailure(std::string("no rule cases in ") + kCasesDir);
@@ -1343,6 +1409,7 @@ const std::vector<Test>& tests() {
       {"swap_tail_positions", test_swap_tail_positions, 4000000},
       {"context_errors", test_context_errors, 2000000},
       {"random_long", test_random_long, 8000000},
+      {"verdict_fifo_full", test_verdict_fifo_full, 2000000},
       {"random_soak", test_random_soak, 400000000},
   };
   return list;
