@@ -5,25 +5,114 @@ set -uo pipefail
 build_dir=$1
 seed=$2
 shift 2
+tests=("$@")
 known=dv/tests/known_failures.txt
+shards=${TOP_SHARDS:-2}
+[[ $shards =~ ^[1-9][0-9]*$ ]] || { echo "test-top: TOP_SHARDS must be a positive count"; exit 1; }
 passed=0
 failed=0
 expected=0
 
-# Run both builds at once, one process each, so that table RAM carries over from test
-# to test
+# Processor seconds of each test at seed 1 in two shards per build, large then small. A
+# test missing here counts as a minute.
+times="
+registers 1 1
+register_header 1 1
+table_access 6 3
+generation 127 18
+swap_traffic 4 2
+swap_straddle 4 1
+parser_cases 3 2
+random_flags 14 19
+random_traffic 106 35
+counters 51 15
+reset_mid_traffic 3 1
+throughput_64 1 1
+jumbo_then_small 1 1
+latency_64 1 1
+rules_basic 20 7
+perf_full_tables 129 22
+perf_short_bytes 19 10
+perf_context_miss 15 5
+perf_bloom_rate 9 12
+perf_all_hits 54 13
+perf_all_hits_chain 18 14
+swap_all_flows 73 12
+swap_tail_positions 7 4
+context_errors 4 1
+random_long 62 66
+verdict_fifo_full 3 1
+"
+
+test_time() {
+  awk -v test="$1" -v column="$2" \
+    '$1 == test { print $column; found = 1; exit } END { if (!found) print 60 }' <<< "$times"
+}
+
+# Cut each build's list into consecutive runs of about equal time. Neighbouring tests
+# often load the same tables, and a shard's first load writes every entry, because its
+# process starts with unknown table RAM. A test draws its traffic from the random stream
+# that the tests before it in its shard leave behind, so rerun a failure with its whole
+# shard list.
+declare -A shard_of
+for build in large small; do
+  column=2
+  [ "$build" = small ] && column=3
+  weights=()
+  left=0
+  for i in "${!tests[@]}"; do
+    weights[i]=$(test_time "${tests[$i]}" "$column")
+    left=$((left + weights[i]))
+  done
+  shard=0
+  share=$(((left + shards - 1) / shards))
+  sum=0
+  for i in "${!tests[@]}"; do
+    # Start the next shard when this test would overshoot the share more than stopping short
+    if [ "$shard" -lt $((shards - 1)) ] && [ "$sum" -gt 0 ] \
+        && [ $((2 * sum + weights[i])) -gt $((2 * share)) ]; then
+      left=$((left - sum))
+      shard=$((shard + 1))
+      share=$(((left + shards - shard - 1) / (shards - shard)))
+      sum=0
+    fi
+    shard_of[$build:$i]=$shard
+    sum=$((sum + weights[i]))
+  done
+done
+
+# Run every shard of both builds at once, each in its own process
+declare -A ran
 for build in large small; do
   echo "test-top: $build build, $# tests, seed $seed"
-  timeout 5400 "$build_dir/$build/Vthr_top" +verilator+rand+reset+2 +verilator+seed+"$seed" \
-    --seed "$seed" "$@" > "$build_dir/$build.log" 2>&1 &
+  for ((shard = 0; shard < shards; shard++)); do
+    list=()
+    for i in "${!tests[@]}"; do
+      [ "${shard_of[$build:$i]}" -eq "$shard" ] && list+=("${tests[$i]}")
+    done
+    [ ${#list[@]} -eq 0 ] && continue
+    ran[$build:$shard]=1
+    log=$build_dir/$build.$((shard + 1)).log
+    echo "test-top: $build shard $((shard + 1)) of $shards, ${#list[@]} tests: ${list[*]}"
+    (
+      start=$SECONDS
+      timeout 5400 "$build_dir/$build/Vthr_top" +verilator+rand+reset+2 +verilator+seed+"$seed" \
+        --seed "$seed" "${list[@]}" > "$log" 2>&1
+      echo "test-top: $build shard $((shard + 1)) of $shards ended in $((SECONDS - start)) s"
+    ) &
+  done
 done
 wait
 
 for build in large small; do
-  log=$build_dir/$build.log
-  grep -E "^(PASS|FAIL|(large|small) )" "$log" | sed 's/^/test-top:   /'
+  for ((shard = 0; shard < shards; shard++)); do
+    [ -n "${ran[$build:$shard]:-}" ] || continue
+    grep -E "^(PASS|FAIL|(large|small) )" "$build_dir/$build.$((shard + 1)).log" | sed 's/^/test-top:   /'
+  done
 
-  for test in "$@"; do
+  for i in "${!tests[@]}"; do
+    test=${tests[$i]}
+    log=$build_dir/$build.$((shard_of[$build:$i] + 1)).log
     status=$(grep -E "^(PASS|FAIL) $build $test " "$log" | tail -1 | cut -d' ' -f1)
     reason=$(awk -v build="$build" -v test="$test" \
       '$1 == build && $2 == test { $1 = ""; $2 = ""; sub(/^ +/, ""); print; exit }' "$known")
@@ -34,13 +123,14 @@ for build in large small; do
     elif [ "$status" = PASS ]; then
       echo "test-top: FAIL $build $test passes but is listed as a known failure"
       failed=$((failed + 1))
+    elif [ -z "$status" ]; then
+      echo "test-top: FAIL $build $test, no result in $log"
+      failed=$((failed + 1))
     elif [ -n "$reason" ]; then
       echo "test-top: known failure $build $test ($reason)"
       expected=$((expected + 1))
     else
-      where="see $log"
-      [ -z "$status" ] && where="no result in $log"
-      echo "test-top: FAIL $build $test, $where"
+      echo "test-top: FAIL $build $test, see $log"
       failed=$((failed + 1))
     fi
   done
