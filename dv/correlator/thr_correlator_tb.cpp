@@ -40,6 +40,9 @@ constexpr int kPktEndW = 58;
 constexpr uint64_t kWatchdogCycles = 200000;
 constexpr int kMaxAckLatency = 8;
 constexpr int kReportedFailures = 10;
+// Confirmed events' end marker at cycle 27, verdict at cycle 41, from the latency table in
+// the Performance section of the interface specification
+constexpr uint64_t kVerdictLatency = 41 - 27;
 constexpr uint64_t kPacketsInFlight = 64;
 
 // Bit access for narrow and wide Verilator signals
@@ -115,7 +118,7 @@ struct Loaded {
 
 class Bench {
  public:
-  explicit Bench(uint64_t seed) : rng_(seed), model_(kBuild) {
+  explicit Bench(uint64_t seed) : rng_(seed), handshake_rng_(seed * 5 + 2), model_(kBuild) {
     context_ = std::make_unique<VerilatedContext>();
     top_ = std::make_unique<Vthr_correlator>(context_.get());
     model_.set_ctrl(true, true);
@@ -134,6 +137,7 @@ class Bench {
   int passed = 0;
   int failed = 0;
   int match_ready_percent = 100;
+  int verdict_ready_percent = 90;
   int input_valid_percent = 100;
   bool dense_short = false;
   uint64_t hold_match_until = 0;
@@ -145,12 +149,15 @@ class Bench {
   uint64_t verified_ends_delivered = 0;
   uint64_t most_short_ahead = 0;
   uint64_t most_verified_ahead = 0;
+  uint64_t last_end_cycle = 0;
   uint64_t cycles() const { return cycle_; }
   std::vector<uint64_t> verdict_cycles;
   size_t verdicts_seen = 0;
   uint64_t short_events = 0;
   uint64_t short_transfers = 0;
   std::mt19937_64 rng_;
+  // Handshakes draw from their own generator, so the traffic does not depend on timing
+  std::mt19937_64 handshake_rng_;
   thr::Model model_;
   std::vector<Loaded> loaded_[2];
   uint32_t frames_sent = 0;
@@ -221,8 +228,9 @@ void Bench::drive() {
   if (verified_taken_) top_->i_verified_valid = 0;
   if (class_taken_) top_->i_class_valid = 0;
   short_taken_ = verified_taken_ = class_taken_ = false;
-  top_->i_match_axis_tready = cycle_ >= hold_match_until && percent(rng_) < match_ready_percent;
-  top_->i_verdict_ready = percent(rng_) < 90;
+  top_->i_match_axis_tready =
+      cycle_ >= hold_match_until && percent(handshake_rng_) < match_ready_percent;
+  top_->i_verdict_ready = percent(handshake_rng_) < verdict_ready_percent;
 
   // Keep at most the packets in flight ahead of the verdicts, as ingress credit does
   auto may_drive_short = [&](const ShortBeat& beat) {
@@ -230,7 +238,7 @@ void Bench::drive() {
            verified_ends_delivered >= beat.after_verified_ends;
   };
   if (!top_->i_short_valid && !short_q_.empty() && may_drive_short(short_q_.front()) &&
-      percent(rng_) < input_valid_percent) {
+      percent(handshake_rng_) < input_valid_percent) {
     const ShortBeat& beat = short_q_.front();
     clear_all(top_->i_short, 2 + kPktEndW + kShortEvents * (1 + kEventW));
     for (size_t i = 0; i < beat.events.size(); ++i) {
@@ -245,7 +253,7 @@ void Bench::drive() {
   }
   if (!top_->i_verified_valid && !verified_q_.empty() &&
       short_ends_delivered >= verified_q_.front().after_short_ends &&
-      percent(rng_) < input_valid_percent) {
+      percent(handshake_rng_) < input_valid_percent) {
     const VerifiedBeat& beat = verified_q_.front();
     clear_all(top_->i_verified, 18 + kVerifiedEvents * (1 + kEventW));
     for (const auto& [port, event] : beat.events) {
@@ -273,10 +281,12 @@ void Bench::sample() {
   class_taken_ = top_->i_class_valid && top_->o_class_ready;
   check(!top_->i_short_valid || top_->o_short_ready, "short stream held by the correlator");
   if (short_taken_) {
+    if (short_q_.front().is_end) last_end_cycle = cycle_;
     short_ends_delivered += short_q_.front().is_end;
     short_q_.pop_front();
   }
   if (verified_taken_) {
+    if (verified_q_.front().is_end) last_end_cycle = cycle_;
     verified_ends_delivered += verified_q_.front().is_end;
     verified_q_.pop_front();
   }
@@ -832,6 +842,16 @@ int main(int argc, char** argv) {
   bench.send(join({text("an1"), filler(18), text("tailspan1"), filler(5)}), true, 1031, 2);
   bench.send(join({text("an1"), filler(5)}), true, 1066, 3);
   bench.drain("directed");
+
+  // A packet without events, its verdict taken at once
+  std::printf("verdict latency\n");
+  bench.verdict_ready_percent = 100;
+  bench.send(filler(20), false, 0, 1);
+  bench.drain("latency");
+  const uint64_t latency = bench.verdict_cycles.back() - bench.last_end_cycle;
+  std::printf("  %" PRIu64 " cycles from the last end marker to the verdict\n", latency);
+  bench.check(latency <= kVerdictLatency, "verdict later than the latency budget");
+  bench.verdict_ready_percent = 90;
 
   // A rule fired or half satisfied in one packet, then updated by the first entry of the
   // next packet right behind the marker

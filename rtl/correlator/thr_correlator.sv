@@ -37,6 +37,7 @@ module thr_correlator
   localparam int RULE_ADDR_W = LOCAL_W + 1;
   localparam int EXPANDER_W = $clog2(EXPANDERS);
   localparam int BLOOM_ROTATE_W = $clog2(BLOOM_EXPANDERS);
+  localparam int FILTER_RANK_W = $clog2(FILTER_PORTS + 1);
 
   // Short events and end records
   logic         [SHORT_EVENTS_PER_BEAT-1:0]                 window_valid;
@@ -147,58 +148,83 @@ module thr_correlator
     logic [  FILTER_PORTS-1:0] open;
     logic [  FILTER_PORTS-1:0] picked;
     logic [     EXPANDERS-1:0] used;
-    logic [    EXPANDER_W-1:0] slot;
-    logic [BLOOM_ROTATE_W-1:0] bloom_slot;
-    int                        shorts;
-    int                        blooms;
-    int                        port;
+    logic [    EXPANDER_W-1:0] distance;
+    logic [BLOOM_ROTATE_W-1:0] order         [BLOOM_EXPANDERS];
+    logic [ FILTER_RANK_W-1:0] open_rank     [   FILTER_PORTS];
+    logic [ FILTER_RANK_W-1:0] free_rank     [BLOOM_EXPANDERS];
+    logic [ FILTER_RANK_W-1:0] open_count;
+    logic [ FILTER_RANK_W-1:0] free_count;
+    logic [ FILTER_RANK_W-1:0] blooms;
+    logic [SHORT_WINDOW_W-1:0] shorts;
+    logic                      all_picked;
     bundle        = '0;
     open          = '0;
-    picked        = '0;
     used          = '0;
-    slot          = '0;
-    bloom_slot    = '0;
-    shorts        = 0;
-    blooms        = 0;
-    port          = 0;
+    shorts        = '0;
     vec_taken_nxt = vec_taken_r;
     vec_ready     = 1'b0;
     window_taken  = '0;
     bundle_close  = 1'b0;
 
-    for (int index = 0; index < SHORT_EVENTS_PER_BEAT; index++) begin
-      if (window_valid[index]) begin
-        slot                    = EXPANDER_W'(index) + next_short_r;
-        used[slot]              = 1'b1;
-        bundle[slot].valid      = 1'b1;
-        bundle[slot].bank       = window[index].bank;
-        bundle[slot].event_data = window[index].event_data;
-        shorts++;
+    // Give short event d to expander next_short_r + d. Every expander selects its own
+    // event, because a write through a rotated index chains the whole bundle.
+    for (int slot = 0; slot < EXPANDERS; slot++) begin
+      distance = EXPANDER_W'(slot) - next_short_r;
+      for (int index = 0; index < SHORT_EVENTS_PER_BEAT; index++) begin
+        if (distance == EXPANDER_W'(index) && window_valid[index]) begin
+          used[slot]              = 1'b1;
+          bundle[slot].valid      = 1'b1;
+          bundle[slot].bank       = bundle[slot].bank | window[index].bank;
+          bundle[slot].event_data = bundle[slot].event_data | window[index].event_data;
+        end
       end
     end
+    for (int index = 0; index < SHORT_EVENTS_PER_BEAT; index++) begin
+      shorts = shorts + SHORT_WINDOW_W'(window_valid[index]);
+    end
 
+    // Rank the open ports and the free Bloom expanders in rotation order, then give the
+    // n-th free expander the n-th open port. The ranks are counted side by side, because
+    // a chain of lowest-port picks per expander is too deep for the cycle.
     if (vec_valid) begin
       open = vec_head.pass & ~vec_taken_r;
     end
+    open_count = '0;
+    for (int port = 0; port < FILTER_PORTS; port++) begin
+      open_rank[port] = open_count;
+      open_count      = open_count + FILTER_RANK_W'(open[port]);
+    end
+
     for (int b = 0; b < BLOOM_EXPANDERS; b++) begin
-      bloom_slot = BLOOM_ROTATE_W'(b) + next_bloom_r;
-      slot       = EXPANDER_W'(SHORT_EXPANDERS) + EXPANDER_W'(bloom_slot);
-      if (!used[slot]) begin
-        port = FILTER_PORTS;
-        for (int candidate = FILTER_PORTS - 1; candidate >= 0; candidate--) begin
-          if (open[candidate] && !picked[candidate]) begin
-            port = candidate;
-          end
+      order[b] = BLOOM_ROTATE_W'(b) - next_bloom_r;
+    end
+    free_count = '0;
+    for (int b = 0; b < BLOOM_EXPANDERS; b++) begin
+      free_rank[b] = '0;
+      for (int other = 0; other < BLOOM_EXPANDERS; other++) begin
+        if (order[other] < order[b] && !used[SHORT_EXPANDERS+other]) begin
+          free_rank[b] = free_rank[b] + 1'b1;
         end
-        if (port < FILTER_PORTS) begin
-          picked[port]            = 1'b1;
-          bundle[slot].valid      = 1'b1;
-          bundle[slot].bank       = vec_head.bank;
-          bundle[slot].event_data = vec_head.events[port];
-          blooms++;
+      end
+      free_count = free_count + FILTER_RANK_W'(!used[SHORT_EXPANDERS+b]);
+    end
+
+    for (int b = 0; b < BLOOM_EXPANDERS; b++) begin
+      for (int port = 0; port < FILTER_PORTS; port++) begin
+        if (!used[SHORT_EXPANDERS+b] && open[port] && open_rank[port] == free_rank[b]) begin
+          bundle[SHORT_EXPANDERS+b].valid      = 1'b1;
+          bundle[SHORT_EXPANDERS+b].bank       = vec_head.bank;
+          bundle[SHORT_EXPANDERS+b].event_data = bundle[SHORT_EXPANDERS+b].event_data
+                                               | vec_head.events[port];
         end
       end
     end
+
+    for (int port = 0; port < FILTER_PORTS; port++) begin
+      picked[port] = open[port] && open_rank[port] < free_count;
+    end
+    all_picked = open_count <= free_count;
+    blooms     = all_picked ? open_count : free_count;
 
     next_short_nxt = next_short_r;
     next_bloom_nxt = next_bloom_r;
@@ -208,20 +234,21 @@ module thr_correlator
     end
 
     // Close the packet with these events when both streams are at their end
-    if (window_last && vec_valid && vec_head.is_end && open == picked) begin
+    if (window_last && vec_valid && vec_head.is_end && all_picked) begin
       for (int k = 0; k < EXPANDERS; k++) begin
         bundle[k].marker = 1'b1;
       end
     end
 
-    bundle_valid = shorts != 0 || blooms != 0 || bundle[0].marker;
-    if (bundle_valid && bundle_ready) begin
+    // Hand over the bundle. Without a valid bundle no event is picked or shown, so the
+    // handshake leaves out bundle_valid and its depth.
+    bundle_valid = shorts != '0 || blooms != '0 || bundle[0].marker;
+    if (bundle_ready) begin
       vec_taken_nxt = vec_taken_r | picked;
-      window_taken  = SHORT_WINDOW_W'(shorts);
+      window_taken  = shorts;
       bundle_close  = bundle[0].marker;
     end
-    if (bundle_ready && vec_valid && (bundle[0].marker || (!vec_head.is_end
-        && (vec_head.pass & ~vec_taken_nxt) == '0))) begin
+    if (bundle_ready && vec_valid && (bundle[0].marker || (!vec_head.is_end && all_picked))) begin
       vec_ready     = 1'b1;
       vec_taken_nxt = '0;
     end

@@ -29,7 +29,6 @@ module thr_correlator_verdict
     output logic               o_match_axis_tlast
 );
 
-  localparam int GROUP = 4;
   localparam int CLASS_DEPTH = 4;
   localparam int CLASS_COUNT_W = $clog2(CLASS_DEPTH + 1);
   localparam int MATCH_DEPTH = 8;
@@ -52,8 +51,8 @@ module thr_correlator_verdict
   verdict_t                         verdict_in;
 
   logic       [      SUB_BANKS-1:0] fire_heads;
-  logic       [          GROUP-1:0] group_valid;
-  fire_t      [          GROUP-1:0] group_item;
+  logic       [   RULE_COLUMNS-1:0] group_valid;
+  fire_t      [   RULE_COLUMNS-1:0] group_item;
   logic       [      SUB_BANKS-1:0] group_pick;
   logic       [      SUB_BANKS-1:0] consumed_r;
   logic       [      SUB_BANKS-1:0] consumed_nxt;
@@ -62,10 +61,14 @@ module thr_correlator_verdict
   logic                             close;
 
   logic                             c1_close_r;
-  logic       [          GROUP-1:0] c1_pending_r;
-  logic       [          GROUP-1:0] c1_pending_nxt;
-  fire_t      [          GROUP-1:0] c1_item_r;
-  logic       [          GROUP-1:0] c1_matched;
+  logic       [   RULE_COLUMNS-1:0] c1_pending_r;
+  logic       [   RULE_COLUMNS-1:0] c1_pending_nxt;
+  fire_t      [   RULE_COLUMNS-1:0] c1_item_r;
+  logic       [   RULE_COLUMNS-1:0] c1_matched;
+  logic       [   RULE_COLUMNS-1:0] c1_first;
+  logic       [   RULE_COLUMNS-1:0] c1_below0;
+  logic       [   RULE_COLUMNS-1:0] c1_below1;
+  logic       [   RULE_COLUMNS-1:0] c1_below2;
   logic                             c1_match;
   logic       [      RULE_ID_W-1:0] c1_rule;
   logic                             c1_free;
@@ -100,54 +103,54 @@ module thr_correlator_verdict
   // The packet of a new item needs its own vector, the second one while a close is in flight
   assign class_known = closing ? class_count >= CLASS_COUNT_W'(2) : class_valid;
 
-  // Gather up to four completed rules from the lowest banks that have one
+  // Pick the lowest bank with a completed rule in each column of banks c, c + 4, ... c + 28
   always_comb begin
-    int taken;
-    taken       = 0;
+    logic [RULE_COLUMNS-1:0] seen;
+    seen        = '0;
     all_markers = 1'b1;
-    group_valid = '0;
     group_item  = '0;
-    group_pick  = '0;
     for (int sub = 0; sub < SUB_BANKS; sub++) begin
       fire_heads[sub] = i_fire_valid[sub] && i_fire[sub].valid && !consumed_r[sub];
-      if (fire_heads[sub] && taken < GROUP) begin
-        group_valid[taken] = 1'b1;
-        group_item[taken]  = i_fire[sub];
-        group_pick[sub]    = 1'b1;
-        taken++;
+      group_pick[sub] = fire_heads[sub] && !seen[sub % RULE_COLUMNS];
+      seen[sub % RULE_COLUMNS] = seen[sub % RULE_COLUMNS] || fire_heads[sub];
+      if (group_pick[sub]) begin
+        group_item[sub % RULE_COLUMNS] = group_item[sub % RULE_COLUMNS] | i_fire[sub];
       end
+    end
+    group_valid = seen;
+
+    for (int sub = 0; sub < SUB_BANKS; sub++) begin
       if (!(i_fire_valid[sub] && i_fire[sub].marker && (!fire_heads[sub] || group_pick[sub]))) begin
         all_markers = 1'b0;
       end
     end
   end
 
-  // Check the class of each rule, then report the matching ones one a cycle
+  // Check the class of each rule, then report the lowest matching slot each cycle. Every
+  // slot is compared with the three lowest rules meanwhile, so the counter only selects.
   always_comb begin
+    logic found;
+    found    = 1'b0;
     c1_rule  = '0;
-    c1_match = 1'b0;
-    for (int slot = 0; slot < GROUP; slot++) begin
+    c1_first = '0;
+    for (int slot = 0; slot < RULE_COLUMNS; slot++) begin
+      c1_below0[slot]  = c1_item_r[slot].rule < lowest0_r;
+      c1_below1[slot]  = c1_item_r[slot].rule < lowest1_r;
+      c1_below2[slot]  = c1_item_r[slot].rule < lowest2_r;
       c1_matched[slot] = c1_pending_r[slot] && class_head[c1_item_r[slot].header_class];
-    end
-    c1_pending_nxt = c1_matched;
-    for (int slot = GROUP - 1; slot >= 0; slot--) begin
-      if (c1_matched[slot]) begin
-        c1_rule = c1_item_r[slot].rule;
+      c1_first[slot]   = c1_matched[slot] && !found;
+      found            = found || c1_matched[slot];
+      if (c1_first[slot]) begin
+        c1_rule = c1_rule | c1_item_r[slot].rule;
       end
     end
-    if (c1_matched != '0 && match_ready) begin
-      c1_match = 1'b1;
-      for (int slot = 0; slot < GROUP; slot++) begin
-        if (c1_matched[slot] && c1_item_r[slot].rule == c1_rule) begin
-          c1_pending_nxt[slot] = 1'b0;
-        end
-      end
-    end
+    c1_match       = found && match_ready;
+    c1_pending_nxt = c1_match ? c1_matched & ~c1_first : c1_matched;
   end
 
   // The close waits in stage 1 until the rules taken with it are reported
-  assign closing = c1_close_r && c1_pending_nxt == '0;
-  assign c1_free = c1_pending_nxt == '0;
+  assign c1_free    = c1_pending_nxt == '0;
+  assign closing    = c1_close_r && c1_free;
   assign load_group = c1_free && fire_heads != '0 && class_known;
   assign close = c1_free && all_markers && class_known
               && verdict_count <= VERDICT_COUNT_W'(VERDICT_DEPTH - 2);
@@ -218,14 +221,14 @@ module thr_correlator_verdict
     lowest2_nxt = lowest2_r;
     if (c1_match) begin
       count_nxt = count_r + 1'b1;
-      if (count_r == '0 || c1_rule < lowest0_r) begin
+      if (count_r == '0 || (c1_first & c1_below0) != '0) begin
         lowest0_nxt = c1_rule;
         lowest1_nxt = lowest0_r;
         lowest2_nxt = lowest1_r;
-      end else if (count_r == RULE_COUNT_W'(1) || c1_rule < lowest1_r) begin
+      end else if (count_r == RULE_COUNT_W'(1) || (c1_first & c1_below1) != '0) begin
         lowest1_nxt = c1_rule;
         lowest2_nxt = lowest1_r;
-      end else if (count_r == RULE_COUNT_W'(2) || c1_rule < lowest2_r) begin
+      end else if (count_r == RULE_COUNT_W'(2) || (c1_first & c1_below2) != '0) begin
         lowest2_nxt = c1_rule;
       end
     end
@@ -343,6 +346,13 @@ module thr_correlator_verdict
   ));
   a_count_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= RULE_COUNT_W'(RULES));
+
+  // A slot holds rules of its own column only, so no rule can wait in two slots
+  for (genvar slot = 0; slot < RULE_COLUMNS; slot++) begin : g_slot_checks
+    a_slot_column :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        c1_pending_r[slot] |-> c1_item_r[slot].rule[1:0] == 2'(slot));
+  end
 `endif
   // verilog_format: on
 
@@ -350,26 +360,34 @@ module thr_correlator_verdict
   // verilog_format: off
 `ifndef SYNTHESIS
   logic [PKT_NUM_W-1:0] match_out_pkt;
-  logic match_seen_r;
-  logic [PKT_NUM_W-1:0] match_last_pkt_r;
-  logic [PKT_NUM_W-1:0] match_pkt_step;
+  logic [31:0] pkt_count_r;
+  logic [31:0] match_wide_q[$];
 
   assign match_out_pkt = o_match_axis_tdata[PKT_NUM_W-1:0];
-  assign match_pkt_step = match_out_pkt - match_last_pkt_r;
 
+  // Shadow each queued record with a packet count that does not wrap, because
+  // 16-bit numbers alias once two records are 32,768 packets apart
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      match_seen_r <= 1'b0;
-      match_last_pkt_r <= '0;
-    end else if (o_match_axis_tvalid && i_match_axis_tready) begin
-      match_seen_r <= 1'b1;
-      match_last_pkt_r <= match_out_pkt;
+      pkt_count_r <= '0;
+      match_wide_q.delete();
+    end else begin
+      if (closing) begin
+        pkt_count_r <= pkt_count_r + 1'b1;
+      end
+      if (o_match_axis_tvalid && i_match_axis_tready && match_wide_q.size() != 0) begin
+        void'(match_wide_q.pop_front());
+      end
+      if (match_push && match_ready) begin
+        match_wide_q.push_back(pkt_count_r);
+      end
     end
   end
 
   a_match_packet_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_match_axis_tvalid && match_seen_r |-> !match_pkt_step[PKT_NUM_W-1]);
+    o_match_axis_tvalid |-> match_wide_q.size() != 0
+        && match_out_pkt == PKT_NUM_W'(match_wide_q[0]));
 `endif
   // verilog_format: on
 

@@ -78,6 +78,8 @@ module thr_correlator_walker
   logic        [ EXPANDERS-1:0][   LIST_BANKS-1:0] grant;
   logic        [ EXPANDERS-1:0][        RUN_W-1:0] granted;
   logic        [ EXPANDERS-1:0]                    job_done;
+  logic        [ EXPANDERS-1:0]                    run_clear;
+  logic        [ EXPANDERS-1:0]                    run_open;
   logic        [EXPANDER_W-1:0]                    first_r;
   logic                                            issue_run;
   logic                                            all_markers;
@@ -281,25 +283,32 @@ module thr_correlator_walker
     for (int k = 0; k < EXPANDERS; k++) begin
       logic [LIST_BANKS-1:0] blocked;
       logic [LIST_BANKS-1:0] open;
-      logic                  reach;
+      logic [LIST_BANKS-1:0] clear;
+      logic [LIST_BANKS-1:0] reach;
       blocked = '0;
       for (int other = 0; other < EXPANDERS; other++) begin
         if (rank(EXPANDER_W'(other), first_r) < rank(EXPANDER_W'(k), first_r)) begin
           blocked = blocked | request[other];
         end
       end
+      run_clear[k] = (request[k] & blocked) == '0;
 
-      // Walk the run from its first bank, stopping at the first blocked one
-      reach = issue_run && job_valid[k];
+      // Walk the run from its first bank, stopping at the first blocked one. Each step
+      // takes its own AND over the steps before it, because a chain through all sixteen
+      // is too deep for the cycle.
       for (int step = 0; step < LIST_BANKS; step++) begin
-        reach = reach && RUN_W'(step) < run[k]
-             && !blocked[LIST_BANK_W'(walk_bank[k]+LIST_BANK_W'(step))];
-        open[step] = reach;
+        clear[step] = RUN_W'(step) < run[k]
+                   && !blocked[LIST_BANK_W'(walk_bank[k]+LIST_BANK_W'(step))];
+      end
+      for (int step = 0; step < LIST_BANKS; step++) begin
+        reach = LIST_BANKS'((64'(1) << (step + 1)) - 1);
+        open[step] = issue_run && job_valid[k] && (clear & reach) == reach;
       end
       for (int bank = 0; bank < LIST_BANKS; bank++) begin
         grant[k][bank] = open[LIST_BANK_W'(LIST_BANK_W'(bank)-walk_bank[k])];
       end
       granted[k] = run_length(open);
+      run_open[k] = open[0];
     end
   end
 
@@ -327,7 +336,10 @@ module thr_correlator_walker
       next_bank_nxt[k] = sum[LIST_BANK_W-1:0];
       next_row_nxt[k]  = sum[LIST_BANK_W] ? walk_row[k] + 1'b1 : walk_row[k];
       left_nxt[k]      = walk_left[k] - LIST_COUNT_W'(granted[k]);
-      job_done[k]      = job_valid[k] && left_nxt[k] == '0;
+
+      // Finish a job whose last run meets no blocked bank, without waiting for the count
+      job_done[k] = job_valid[k] && (walk_left[k] == '0
+          || (issue_run && walk_left[k] <= LIST_COUNT_W'(LIST_BANKS) && run_clear[k]));
       if (!(job_done[k] && job_head[k].marker)) begin
         all_markers = 1'b0;
       end
@@ -360,7 +372,7 @@ module thr_correlator_walker
 
   // A marker with no word in this cycle or the one before goes straight to the lanes,
   // so a packet without events does not pay for the issue register
-  assign direct_marker = all_markers && issue == '0 && !issue_r[0].marker;
+  assign direct_marker = all_markers && run_open == '0 && !issue_r[0].marker;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -456,6 +468,9 @@ module thr_correlator_walker
     a_grant_in_run :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         (grant[k] & ~request[k]) == '0 && 32'(granted[k]) <= 32'(walk_left[k]));
+    a_done_exact :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        job_valid[k] |-> job_done[k] == (left_nxt[k] == '0));
     a_started_valid :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         started_r[k] |-> job_valid[k]);
@@ -474,6 +489,8 @@ module thr_correlator_walker
       $countones(granted_banks) == $countones(grant));
   a_highest_progress : assert property (@(posedge i_clk) disable iff (!i_rst_n)
       issue_run && job_valid[first_r] && walk_left[first_r] != '0 |-> granted[first_r] != '0);
+  a_open_issue : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (run_open == '0) == (issue == '0));
   a_no_read_during_issue : assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_list_read |-> issue == '0 && !all_markers);
 `endif
