@@ -190,6 +190,7 @@ struct Coverage {
   uint64_t writes = 0;
   uint64_t releases = 0;
   uint64_t raced_reads = 0;
+  uint64_t ack_wait[3] = {0, 0, 0};
 };
 Coverage coverage;
 
@@ -615,6 +616,8 @@ class Bench {
       if (d.o_table_ack) {
         table_busy_ = false;
         table_done_++;
+        int kind = table_cmd_.entry.table == thr::kTableH3Seed ? 0 : table_cmd_.entry.table == thr::kTableShort ? 1 : 2;
+        coverage.ack_wait[kind] = std::max<uint64_t>(coverage.ack_wait[kind], table_wait_);
         if (!table_cmd_.write) {
           checks_++;
           uint32_t w0 = (uint32_t)get_bits(&d.o_table_rdata[0], 0, 32);
@@ -844,6 +847,10 @@ void report(Result& result, const char* name, Bench& bench) {
          (unsigned long long)coverage.vector_cands, (unsigned long long)coverage.straddling,
          (unsigned long long)coverage.short_events, (unsigned long long)coverage.writes,
          (unsigned long long)coverage.releases, (unsigned long long)coverage.raced_reads);
+  if (coverage.ack_wait[0] + coverage.ack_wait[1] + coverage.ack_wait[2] > 0)
+    printf("  table acknowledge at most %llu, %llu and %llu cycles after the command (seeds, short strings, Bloom)\n",
+           (unsigned long long)coverage.ack_wait[0], (unsigned long long)coverage.ack_wait[1],
+           (unsigned long long)coverage.ack_wait[2]);
   coverage = Coverage();
   bool ok = bench.failures() == 0 && bench.checks() > 0;
   printf("%s: %s (%d checks, %d failures, %llu cycles)\n", name, ok ? "pass" : "FAIL", bench.checks(),

@@ -75,6 +75,9 @@ module thr_matcher
   logic                           build_valid;
   build_beat_t                    build;
 
+  logic                           table_valid_r;
+  table_cmd_t                     table_cmd_r;
+
   logic                           hash_ack;
   logic        [TABLE_DATA_W-1:0] hash_rdata;
   logic                           bloom_ack;
@@ -84,6 +87,26 @@ module thr_matcher
 
   // Move the whole pipeline together
   assign advance = short_accept && (!build_valid || build_accept);
+
+  // Register the table command at the input. The table units take their own
+  // copies from here, so no flop drives a whole table's write logic.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      table_valid_r <= 1'b0;
+    end else begin
+      table_valid_r <= i_table_req_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_table_req_valid) begin
+      table_cmd_r.write    <= i_table_req.write;
+      table_cmd_r.bank     <= i_table_req.bank;
+      table_cmd_r.table_id <= i_table_req.table_id;
+      table_cmd_r.index    <= i_table_req.index;
+      table_cmd_r.data     <= i_table_req.data[TABLE_CMD_DATA_W-1:0];
+    end
+  end
 
   // Restore tails and write them back
   thr_matcher_tail u_tail (
@@ -163,8 +186,8 @@ module thr_matcher
       .o_short_valid    (o_short_valid),
       .i_short_ready    (i_short_ready),
       .o_short          (o_short),
-      .i_table_req_valid(i_table_req_valid),
-      .i_table_req      (i_table_req),
+      .i_table_req_valid(table_valid_r),
+      .i_table_req      (table_cmd_r),
       .o_table_ack      (short_ack),
       .o_table_rdata    (short_rdata)
   );
@@ -178,8 +201,8 @@ module thr_matcher
       .i_beat           (work),
       .o_beat_valid     (hashed_valid),
       .o_beat           (hashed),
-      .i_table_req_valid(i_table_req_valid),
-      .i_table_req      (i_table_req),
+      .i_table_req_valid(table_valid_r),
+      .i_table_req      (table_cmd_r),
       .o_table_ack      (hash_ack),
       .o_table_rdata    (hash_rdata)
   );
@@ -193,8 +216,8 @@ module thr_matcher
       .i_beat           (hashed),
       .o_beat_valid     (hit_valid),
       .o_beat           (hit),
-      .i_table_req_valid(i_table_req_valid),
-      .i_table_req      (i_table_req),
+      .i_table_req_valid(table_valid_r),
+      .i_table_req      (table_cmd_r),
       .o_table_ack      (bloom_ack),
       .o_table_rdata    (bloom_rdata)
   );
@@ -275,6 +298,10 @@ module thr_matcher
   // Signals read only by the assertions
   logic unused_inputs;
   assign unused_inputs = ^{ring_read_valid, tail_count};
+
+  // Table data beyond the widest matcher entry
+  logic unused_table_data;
+  assign unused_table_data = ^i_table_req.data[TABLE_DATA_W-1:TABLE_CMD_DATA_W];
 
   // verilog_format: off
 `ifndef SYNTHESIS

@@ -15,7 +15,7 @@ module thr_matcher_bloom
     output hit_beat_t o_beat,
 
     input  logic                          i_table_req_valid,
-    input  table_req_t                    i_table_req,
+    input  table_cmd_t                    i_table_req,
     output logic                          o_table_ack,
     output logic       [TABLE_DATA_W-1:0] o_table_rdata
 );
@@ -38,6 +38,7 @@ module thr_matcher_bloom
 
   logic req_owned;
   logic [3:0] req_table;
+  logic owned_r;
   logic read_r;
   logic read_bank_r;
   logic [3:0] read_table_r;
@@ -51,13 +52,37 @@ module thr_matcher_bloom
   assign req_owned = i_table_req_valid && i_table_req.table_id >= TABLE_BLOOM_BASE
       && i_table_req.table_id < TABLE_BLOOM_BASE + TABLE_ID_W'(TABLES);
 
-  // One table copy per bank, class, hash and end offset
+  // One table copy per bank, class, hash and end offset. The copies of one
+  // table share a registered copy of the command, loaded only when the table is
+  // named so that synthesis keeps the copies of different tables apart.
   for (genvar bank = 0; bank < 2; bank++) begin : g_bank
     for (genvar c = 0; c < BLOOM_CLASSES; c++) begin : g_class
       for (genvar h = 0; h < BLOOM_HASHES; h++) begin : g_hash
-        logic table_hit;
+        logic                       table_hit;
+        logic                       write_r;
+        logic                       fetch_r;
+        logic [   WORD_INDEX_W-1:0] addr_r;
+        logic [BLOOM_WORD_BITS-1:0] wdata_r;
+
         assign table_hit = req_owned && i_table_req.bank == 1'(bank)
             && req_table == 4'(c * BLOOM_HASHES + h);
+
+        always_ff @(posedge i_clk) begin
+          if (!i_rst_n) begin
+            write_r <= 1'b0;
+            fetch_r <= 1'b0;
+          end else begin
+            write_r <= table_hit && i_table_req.write;
+            fetch_r <= table_hit && !i_table_req.write;
+          end
+        end
+
+        always_ff @(posedge i_clk) begin
+          if (table_hit) begin
+            addr_r  <= i_table_req.index[WORD_INDEX_W-1:0];
+            wdata_r <= i_table_req.data[BLOOM_WORD_BITS-1:0];
+          end
+        end
 
         for (genvar o = 0; o < BEAT_BYTES; o++) begin : g_offset
           logic                    lookup_en;
@@ -65,9 +90,8 @@ module thr_matcher_bloom
           logic [WORD_INDEX_W-1:0] addr;
 
           assign lookup_en = lookup && i_beat.meta.gen[0] == 1'(bank) && i_beat.end_valid[c][o];
-          assign table_en = table_hit && (i_table_req.write || o == 0);
-          assign addr = table_en ? i_table_req.index[WORD_INDEX_W-1:0]
-                                 : i_beat.hash[c][h][o][BLOOM_HASH_W-1-:WORD_INDEX_W];
+          assign table_en = write_r || (fetch_r && o == 0);
+          assign addr = table_en ? addr_r : i_beat.hash[c][h][o][BLOOM_HASH_W-1-:WORD_INDEX_W];
 
           thr_ram_1p #(
               .DEPTH(BLOOM_WORDS),
@@ -76,9 +100,9 @@ module thr_matcher_bloom
           ) u_table (
               .i_clk  (i_clk),
               .i_en   (lookup_en || table_en),
-              .i_write(table_en && i_table_req.write),
+              .i_write(write_r),
               .i_addr (addr),
-              .i_wdata(i_table_req.data[BLOOM_WORD_BITS-1:0]),
+              .i_wdata(wdata_r),
               .o_rdata(rdata[bank][c][h][o])
           );
 
@@ -145,14 +169,17 @@ module thr_matcher_bloom
     end
   end
 
-  // Answer table commands two cycles on
+  // Answer table commands three cycles on, after the registered copy and the
+  // table access
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      read_r <= 1'b0;
-      ack_r  <= 1'b0;
+      owned_r <= 1'b0;
+      read_r  <= 1'b0;
+      ack_r   <= 1'b0;
     end else begin
-      read_r <= req_owned;
-      ack_r  <= read_r;
+      owned_r <= req_owned;
+      read_r  <= owned_r;
+      ack_r   <= read_r;
     end
   end
 
@@ -203,7 +230,7 @@ module thr_matcher_bloom
     req_owned |-> 32'(i_table_req.index) < BLOOM_WORDS);
 
   a_ack_follows :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) req_owned |-> ##2 o_table_ack);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) req_owned |-> ##3 o_table_ack);
 `endif
   // verilog_format: on
 

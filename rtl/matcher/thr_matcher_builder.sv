@@ -21,27 +21,50 @@ module thr_matcher_builder
 
   localparam int QUEUE_COUNT_W = $clog2(WINDOW_BEATS + 1);
   localparam int INDEX_W = $clog2(WINDOW_BYTES);
+  localparam int PICK_GROUP = 8;
+  localparam int PICK_GROUPS = (LANE_BITS + PICK_GROUP - 1) / PICK_GROUP;
+  localparam int PICK_W = PICK_GROUPS * PICK_GROUP;
 
-  build_beat_t                          queue_r     [WINDOW_BEATS];
-  logic            [ QUEUE_COUNT_W-1:0] count_r;
-  logic            [        TAIL_W-1:0] hist_r;
-  logic            [     CAND_BITS-1:0] done_r;
+  build_beat_t                                            queue_r     [WINDOW_BEATS];
+  logic signed     [       START_W-1:0]                   end_r       [WINDOW_BEATS];
+  logic            [ QUEUE_COUNT_W-1:0]                   count_r;
+  logic            [        TAIL_W-1:0]                   hist_r;
+  logic            [     CAND_BITS-1:0]                   done_r;
+  logic                                                   ends_inside_r;
+  logic signed     [         START_W:0]                   stream_left_r;
 
-  build_beat_t                          head;
-  logic            [        TAIL_W-1:0] hist;
-  logic                                 ends_inside;
-  logic signed     [       START_W-1:0] stream_end;
-  logic                                 ready;
-  logic            [     CAND_BITS-1:0] pending;
-  logic            [     CAND_BITS-1:0] picked;
-  logic            [     CAND_BITS-1:0] left;
-  candidate_beat_t                      out_beat;
-  logic                                 out_valid;
-  logic                                 out_ready;
-  logic                                 pop;
-  logic                                 push;
-  logic            [WINDOW_BYTES*8-1:0] window;
-  logic            [        TAIL_W-1:0] next_hist;
+  build_beat_t                                            head;
+  logic            [        TAIL_W-1:0]                   hist;
+  logic                                                   ends_inside;
+  logic signed     [         START_W:0]                   stream_left;
+  logic                                                   rest_inside;
+  logic signed     [       START_W-1:0]                   rest_end;
+  logic signed     [       START_W-1:0]                   push_end;
+  logic signed     [       START_W-1:0]                   pop_base;
+  logic signed     [       START_W-1:0]                   hold_base;
+  logic signed     [         START_W:0]                   pop_left;
+  logic signed     [         START_W:0]                   hold_left;
+  logic                                                   ends_inside_nxt;
+  logic signed     [         START_W:0]                   stream_left_nxt;
+  logic                                                   ready;
+  logic            [     CAND_BITS-1:0]                   pending;
+  logic            [     CAND_BITS-1:0]                   picked;
+  logic            [         LANES-1:0]                   lane_more;
+  candidate_beat_t                                        out_beat;
+  logic                                                   out_valid;
+  logic                                                   out_ready;
+  logic                                                   pop;
+  logic                                                   push;
+  logic            [WINDOW_BYTES*8-1:0]                   window;
+  logic            [        TAIL_W-1:0]                   next_hist;
+
+  logic            [       START_W-1:0]                   cand_pos    [   CAND_BITS];
+  logic            [  STRING_LEN_W-1:0]                   cand_len    [   CAND_BITS];
+  logic            [         LANES-1:0]                   lane_valid;
+  logic            [         LANES-1:0][             1:0] lane_class;
+  logic            [         LANES-1:0][     START_W-1:0] lane_pos;
+  logic            [         LANES-1:0][STRING_LEN_W-1:0] lane_len;
+  logic            [         LANES-1:0][     INDEX_W-1:0] lane_index;
 
   assign head = queue_r[0];
 
@@ -49,20 +72,39 @@ module thr_matcher_builder
   assign next_hist = {head.data, hist[TAIL_W-1:DATA_W]};
   assign hist = head.payload_first ? i_tail : hist_r;
 
-  // Find the packet end among the queued beats
+  // Track the distance from the head beat to the packet end.
+  // It is updated on push and pop so that no search or subtraction lies
+  // between the queue registers and the candidate lengths.
+  assign ends_inside = ends_inside_r;
+  assign stream_left = stream_left_r;
+
+  // Find the packet end among the beats behind the head
   always_comb begin
-    ends_inside = 1'b0;
-    stream_end  = '0;
-    for (int j = WINDOW_BEATS - 1; j >= 0; j--) begin
+    rest_inside = 1'b0;
+    rest_end    = '0;
+    for (int j = WINDOW_BEATS - 1; j >= 1; j--) begin
       if (QUEUE_COUNT_W'(j) < count_r && queue_r[j].last) begin
-        ends_inside = 1'b1;
-        stream_end  = queue_r[j].base + START_W'(queue_r[j].count);
+        rest_inside = 1'b1;
+        rest_end    = end_r[j];
       end
     end
   end
 
+  // Prepare the distance for both outcomes of pop
+  assign push_end = i_beat.base + START_W'(i_beat.count);
+  assign pop_base = count_r > QUEUE_COUNT_W'(1) ? queue_r[1].base : i_beat.base;
+  assign hold_base = count_r != '0 ? head.base : i_beat.base;
+  assign pop_left = rest_inside
+      ? (START_W + 1)'(rest_end) - (START_W + 1)'(queue_r[1].base)
+      : (START_W + 1)'(push_end) - (START_W + 1)'(pop_base);
+  assign hold_left = ends_inside_r ? stream_left_r
+      : (START_W + 1)'(push_end) - (START_W + 1)'(hold_base);
+
+  assign ends_inside_nxt = (pop ? rest_inside : ends_inside_r) || (push && i_beat.last);
+  assign stream_left_nxt = pop ? pop_left : hold_left;
+
   // A beat is worked once every byte its candidates can need is queued
-  assign ready   = count_r != '0 && (ends_inside || count_r == QUEUE_COUNT_W'(WINDOW_BEATS));
+  assign ready = count_r != '0 && (ends_inside || count_r == QUEUE_COUNT_W'(WINDOW_BEATS));
   assign pending = head.cands & ~done_r;
 
   always_comb begin
@@ -73,60 +115,159 @@ module thr_matcher_builder
     end
   end
 
-  // Give each lane the lowest pending candidate of its share
+  // Work out the start and length of every candidate bit of the head beat.
+  // They depend only on the queue, so the pick below only selects them.
+  for (genvar j = 0; j < CAND_BITS; j++) begin : g_cand
+    localparam int START_OFFSET = cand_start(j);
+
+    logic signed [START_W:0] remaining;
+
+    assign cand_pos[j] = head.base + START_W'(START_OFFSET);
+    assign remaining = stream_left - (START_W + 1)'(START_OFFSET);
+    assign cand_len[j] = ends_inside && remaining < (START_W + 1)'(MAX_STRING)
+        ? STRING_LEN_W'(remaining) : STRING_LEN_W'(MAX_STRING);
+  end
+
+  // Give each lane the lowest pending candidate of its share. The pick is one-hot
+  // and every field is an AND-OR over it, to keep the path from done_r to the
+  // skid buffer free of priority chains and adders.
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    logic [   LANE_BITS-1:0]                lane_pending;
+    logic [   LANE_BITS-1:0]                first;
+    logic [             1:0][LANE_BITS-1:0] class_bits;
+    logic [     START_W-1:0][LANE_BITS-1:0] pos_bits;
+    logic [STRING_LEN_W-1:0][LANE_BITS-1:0] len_bits;
+    logic [     INDEX_W-1:0][LANE_BITS-1:0] index_bits;
+    logic [      PICK_W-1:0]                padded;
+    logic [      PICK_W-1:0]                within_first;
+    logic [ PICK_GROUPS-1:0]                group_any;
+    logic [ PICK_GROUPS-1:0]                group_first;
+    logic [ PICK_GROUPS-1:0]                group_many;
+    logic [     START_W-1:0][PICK_GROUPS-1:0] group_pos;
+    logic [STRING_LEN_W-1:0][PICK_GROUPS-1:0] group_len;
+
+    for (genvar m = 0; m < LANE_BITS; m++) begin : g_member
+      localparam int J = m * LANES + lane;
+
+      // Lay the candidate's fields out by bit
+      if (J < CAND_BITS) begin : g_used
+        localparam logic [1:0] CLASS = 2'(cand_class(J));
+        localparam logic [INDEX_W-1:0] INDEX = INDEX_W'(TAIL_BYTES + cand_start(J));
+
+        assign lane_pending[m] = pending[J];
+        assign picked[J] = first[m];
+        for (genvar b = 0; b < 2; b++) begin : g_class_bit
+          assign class_bits[b][m] = CLASS[b];
+        end
+        for (genvar b = 0; b < START_W; b++) begin : g_pos_bit
+          assign pos_bits[b][m] = cand_pos[J][b];
+        end
+        for (genvar b = 0; b < STRING_LEN_W; b++) begin : g_len_bit
+          assign len_bits[b][m] = cand_len[J][b];
+        end
+        for (genvar b = 0; b < INDEX_W; b++) begin : g_index_bit
+          assign index_bits[b][m] = INDEX[b];
+        end
+      end else begin : g_unused
+        assign lane_pending[m] = 1'b0;
+        for (genvar b = 0; b < 2; b++) begin : g_class_bit
+          assign class_bits[b][m] = 1'b0;
+        end
+        for (genvar b = 0; b < START_W; b++) begin : g_pos_bit
+          assign pos_bits[b][m] = 1'b0;
+        end
+        for (genvar b = 0; b < STRING_LEN_W; b++) begin : g_len_bit
+          assign len_bits[b][m] = 1'b0;
+        end
+        for (genvar b = 0; b < INDEX_W; b++) begin : g_index_bit
+          assign index_bits[b][m] = 1'b0;
+        end
+      end
+    end
+
+    // Pick the lowest pending member in two levels, first within each group of
+    // eight and then among the groups. A flat priority over the whole share is
+    // mapped as a chain of ORs, which missed the clock.
+    assign padded = PICK_W'(lane_pending);
+
+    for (genvar g = 0; g < PICK_GROUPS; g++) begin : g_group
+      logic [PICK_GROUP-1:0] slot_first;
+
+      assign group_any[g] = |padded[g*PICK_GROUP+:PICK_GROUP];
+
+      if (g == 0) begin : g_lowest_group
+        assign group_first[g] = group_any[g];
+      end else begin : g_higher_group
+        assign group_first[g] = group_any[g] && group_any[g-1:0] == '0;
+      end
+
+      for (genvar k = 0; k < PICK_GROUP; k++) begin : g_slot
+        if (k == 0) begin : g_lowest_slot
+          assign within_first[g*PICK_GROUP+k] = padded[g*PICK_GROUP+k];
+        end else begin : g_higher_slot
+          assign within_first[g*PICK_GROUP+k] = padded[g*PICK_GROUP+k]
+              && padded[g*PICK_GROUP+:k] == '0;
+        end
+      end
+
+      assign group_many[g] = |(padded[g*PICK_GROUP+:PICK_GROUP]
+          & ~within_first[g*PICK_GROUP+:PICK_GROUP]);
+
+      // Select start and length within the group
+      assign slot_first = within_first[g*PICK_GROUP+:PICK_GROUP];
+      for (genvar b = 0; b < START_W; b++) begin : g_pos_bit
+        assign group_pos[b][g] = |(slot_first & PICK_GROUP'(pos_bits[b] >> (g * PICK_GROUP)));
+      end
+      for (genvar b = 0; b < STRING_LEN_W; b++) begin : g_len_bit
+        assign group_len[b][g] = |(slot_first & PICK_GROUP'(len_bits[b] >> (g * PICK_GROUP)));
+      end
+    end
+
+    for (genvar m = 0; m < LANE_BITS; m++) begin : g_first
+      assign first[m] = group_first[m/PICK_GROUP] && within_first[m];
+    end
+
+    // Flag a second pending member without waiting for the pick
+    assign lane_more[lane] = |group_many || |(group_any & ~group_first);
+
+    // Select the picked member's fields. Start and length are taken from the
+    // group results, so the length does not pass a 53-input OR.
+    always_comb begin
+      lane_valid[lane] = |lane_pending;
+      for (int b = 0; b < 2; b++) begin
+        lane_class[lane][b] = |(first & class_bits[b]);
+      end
+      for (int b = 0; b < START_W; b++) begin
+        lane_pos[lane][b] = |(group_first & group_pos[b]);
+      end
+      for (int b = 0; b < STRING_LEN_W; b++) begin
+        lane_len[lane][b] = |(group_first & group_len[b]);
+      end
+      for (int b = 0; b < INDEX_W; b++) begin
+        lane_index[lane][b] = |(first & index_bits[b]);
+      end
+    end
+  end
+
+  // Cut each lane's bytes from the window and clear those past the packet end
   always_comb begin
-    picked = '0;
     out_beat = '0;
     out_beat.pkt_num = head.pkt_num;
     for (int lane = 0; lane < LANES; lane++) begin
-      int chosen;
-      logic [1:0] bloom_class;
-      int start_offset;
-      logic signed [START_W-1:0] start;
-      logic [INDEX_W-1:0] index;
-      logic signed [START_W:0] remaining;
       logic [CAND_W-1:0] bytes;
-      chosen = -1;
-      for (int m = LANE_BITS - 1; m >= 0; m--) begin
-        if (m * LANES + lane < CAND_BITS && pending[m*LANES+lane]) begin
-          chosen = m * LANES + lane;
+      bytes = CAND_W'(window >> (8 * lane_index[lane]));
+      for (int b = 0; b < MAX_STRING; b++) begin
+        if (STRING_LEN_W'(b) >= lane_len[lane]) begin
+          bytes[8*b+:8] = 8'h00;
         end
       end
-      bloom_class  = '0;
-      start_offset = 0;
-      for (int j = 0; j < CAND_BITS; j++) begin
-        if (j % LANES == lane && j == chosen) begin
-          if (j < HITS_W) begin
-            bloom_class  = 2'(j / BEAT_BYTES);
-            start_offset = j % BEAT_BYTES - window_bytes(j / BEAT_BYTES) + 1;
-          end else begin
-            bloom_class  = 2'(vec_class(j - HITS_W));
-            start_offset = vec_start(j - HITS_W);
-          end
-        end
-      end
-      start                                 = head.base + START_W'(start_offset);
-      index                                 = INDEX_W'(TAIL_BYTES + start_offset);
-      bytes                                 = CAND_W'(window >> (8 * index));
-      remaining                             = (START_W + 1)'(stream_end) - (START_W + 1)'(start);
       out_beat.candidates[lane].pkt_num     = head.pkt_num;
       out_beat.candidates[lane].gen         = head.gen;
-      out_beat.candidates[lane].bloom_class = bloom_class;
-      out_beat.candidates[lane].start_pos   = start;
-      out_beat.candidates[lane].valid_bytes = STRING_LEN_W'(MAX_STRING);
-      if (ends_inside && remaining < (START_W + 1)'(MAX_STRING)) begin
-        out_beat.candidates[lane].valid_bytes = STRING_LEN_W'(remaining);
-        for (int b = 0; b < MAX_STRING; b++) begin
-          if (b >= 32'(remaining)) begin
-            bytes[8*b+:8] = 8'h00;
-          end
-        end
-      end
-      out_beat.candidates[lane].bytes = bytes;
-      if (chosen >= 0) begin
-        out_beat.valid[lane] = 1'b1;
-        picked[chosen] = 1'b1;
-      end
+      out_beat.candidates[lane].bloom_class = lane_class[lane];
+      out_beat.candidates[lane].start_pos   = lane_pos[lane];
+      out_beat.candidates[lane].valid_bytes = lane_len[lane];
+      out_beat.candidates[lane].bytes       = bytes;
+      out_beat.valid[lane]                  = lane_valid[lane];
     end
     if (pending == '0) begin
       out_beat.is_end = 1'b1;
@@ -134,9 +275,8 @@ module thr_matcher_builder
   end
 
   // Emit candidates, then the end marker after the packet's last beat
-  assign left = pending & ~picked;
   assign out_valid = ready && (pending != '0 || head.last);
-  assign pop = ready && (pending == '0 ? (!head.last || out_ready) : (left == '0 && !head.last
+  assign pop = ready && (pending == '0 ? (!head.last || out_ready) : (lane_more == '0 && !head.last
       && out_ready));
   assign o_accept = count_r != QUEUE_COUNT_W'(WINDOW_BEATS) || pop;
   assign push = i_beat_valid && o_accept;
@@ -144,10 +284,12 @@ module thr_matcher_builder
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      count_r <= '0;
-      done_r  <= '0;
+      count_r       <= '0;
+      done_r        <= '0;
+      ends_inside_r <= 1'b0;
     end else begin
-      count_r <= count_r + QUEUE_COUNT_W'(push) - QUEUE_COUNT_W'(pop);
+      count_r       <= count_r + QUEUE_COUNT_W'(push) - QUEUE_COUNT_W'(pop);
+      ends_inside_r <= ends_inside_nxt;
       if (pop) begin
         done_r <= '0;
       end else if (out_valid && out_ready) begin
@@ -158,14 +300,17 @@ module thr_matcher_builder
 
   // Shift the queue and the byte history
   always_ff @(posedge i_clk) begin
+    stream_left_r <= stream_left_nxt;
     if (pop) begin
       hist_r <= next_hist;
       for (int j = 0; j < WINDOW_BEATS - 1; j++) begin
         queue_r[j] <= queue_r[j+1];
+        end_r[j]   <= end_r[j+1];
       end
     end
     if (push) begin
       queue_r[pop?count_r-1'b1 : count_r] <= i_beat;
+      end_r[pop?count_r-1'b1 : count_r]   <= i_beat.base + START_W'(i_beat.count);
     end
   end
 
@@ -190,6 +335,20 @@ module thr_matcher_builder
 `ifndef SYNTHESIS
   logic                 end_seen_r;
   logic [PKT_NUM_W-1:0] end_pkt_r;
+  logic                 search_inside;
+  logic signed [START_W-1:0] search_end;
+
+  // Search the whole queue for the packet end
+  always_comb begin
+    search_inside = 1'b0;
+    search_end    = '0;
+    for (int j = WINDOW_BEATS - 1; j >= 0; j--) begin
+      if (QUEUE_COUNT_W'(j) < count_r && queue_r[j].last) begin
+        search_inside = 1'b1;
+        search_end    = end_r[j];
+      end
+    end
+  end
 
   // Remember the last end marker
   always_ff @(posedge i_clk) begin
@@ -208,6 +367,15 @@ module thr_matcher_builder
   a_end_markers_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     out_valid && out_ready && out_beat.is_end && end_seen_r |-> head.pkt_num == end_pkt_r + 1'b1);
+
+  a_more_than_picked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (lane_more == '0) == ((pending & ~picked) == '0));
+
+  a_end_distance_matches_search :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ends_inside_r == search_inside && (!search_inside
+        || stream_left_r == (START_W + 1)'(search_end) - (START_W + 1)'(head.base)));
 
   a_push_has_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

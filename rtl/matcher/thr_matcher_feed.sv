@@ -37,6 +37,7 @@ module thr_matcher_feed
   logic        [         TAIL_W-1:0] hist_r;
   logic        [     TAIL_LEN_W-1:0] len_r;
   logic signed [        START_W-1:0] base_r;
+  logic signed [          START_W:0] reach_r;
   logic                              rebuilding_r;
   logic        [      REBUILD_W-1:0] step_r;
   logic                              first_r;
@@ -47,6 +48,9 @@ module thr_matcher_feed
   logic        [         TAIL_W-1:0] hist;
   logic        [     TAIL_LEN_W-1:0] len;
   logic signed [        START_W-1:0] base;
+  logic signed [          START_W:0] reach_hold;
+  logic signed [          START_W:0] reach_payload;
+  logic signed [          START_W:0] reach_rebuild;
   logic                              rebuilding;
   logic        [      REBUILD_W-1:0] step;
   logic                              first;
@@ -76,6 +80,24 @@ module thr_matcher_feed
   assign first            = active_r ? first_r : 1'b1;
   assign payload_first    = active_r ? payload_first_r : !i_restored.rebuild;
   assign base             = active_r ? base_r : (i_restored.rebuild ? START_W'(REBUILD_FIRST) : '0);
+
+  // Track base plus the restored tail length beside the base. A window or short
+  // string ending at offset o is looked up when this reach is at least its length
+  // minus 1 minus o. A new packet starts from a constant base, so its sums are taken
+  // from the tail length alone and the rebuild flag picks among them last.
+  always_comb begin
+    logic signed [START_W:0] tail_len;
+    tail_len = (START_W + 1)'(i_restored.tail_len);
+    if (active_r) begin
+      reach_hold    = reach_r;
+      reach_payload = reach_r + (START_W + 1)'(i_payload.count);
+      reach_rebuild = reach_r + (START_W + 1)'(BEAT_BYTES);
+    end else begin
+      reach_hold    = i_restored.rebuild ? tail_len + (START_W + 1)'(REBUILD_FIRST) : tail_len;
+      reach_payload = tail_len + (START_W + 1)'(i_payload.count);
+      reach_rebuild = tail_len + (START_W + 1)'(REBUILD_FIRST + BEAT_BYTES);
+    end
+  end
 
   assign o_tail_push      = take;
   assign o_tail_push_data = i_restored.tail;
@@ -114,12 +136,13 @@ module thr_matcher_feed
 
   assign unused_joined = ^joined[TAIL_W+DATA_W-1:TAIL_W];
 
-  // Build the beat and its lookup masks
+  // Build the beat and its lookup masks. Every bound is compared with a register
+  // or, for a new packet, with the restored tail length.
   always_comb begin
-    int end_position;
-    int start;
-    end_position            = 0;
-    start                   = 0;
+    int reach_bound;
+    int start_bound;
+    reach_bound             = 0;
+    start_bound             = 0;
     beat                    = '0;
     beat.meta.pkt_num       = info.pkt_num;
     beat.meta.gen           = info.gen;
@@ -138,10 +161,15 @@ module thr_matcher_feed
       beat.span = rebuild_bytes[8*BEAT_BYTES*32'(step)+:SPAN_W];
       for (int c = 0; c < BLOOM_CLASSES; c++) begin
         for (int o = 0; o < BEAT_BYTES; o++) begin
-          end_position = 32'(base) + o;
-          start = end_position - window_bytes(c) + 1;
-          beat.end_valid[c][o] = start >= vec_first_start(c) && end_position <= -1 &&
-              start >= -int'(info.tail_len);
+          reach_bound = window_bytes(c) - 1 - o;
+          start_bound = vec_first_start(c) + reach_bound;
+          if (active_r) begin
+            beat.end_valid[c][o] = int'(base_r) >= start_bound && int'(base_r) <= -1 - o
+                && int'(reach_r) >= reach_bound;
+          end else begin
+            beat.end_valid[c][o] = REBUILD_FIRST >= start_bound && REBUILD_FIRST <= -1 - o
+                && int'(i_restored.tail_len) >= reach_bound - REBUILD_FIRST;
+          end
         end
       end
     end else begin
@@ -154,14 +182,15 @@ module thr_matcher_feed
       beat.meta.alloc_seq     = i_alloc_seq;
       beat.span               = {i_payload.data, hist[TAIL_W-1-:8*(WINDOW_MAX-1)]};
       for (int o = 0; o < BEAT_BYTES; o++) begin
-        end_position = 32'(base) + o;
         for (int c = 0; c < BLOOM_CLASSES; c++) begin
-          beat.end_valid[c][o] = o < 32'(i_payload.count) &&
-              end_position - window_bytes(c) + 1 >= -int'(info.tail_len);
+          reach_bound = window_bytes(c) - 1 - o;
+          beat.end_valid[c][o] = o < 32'(i_payload.count) && (active_r
+              ? int'(reach_r) >= reach_bound : int'(i_restored.tail_len) >= reach_bound);
         end
         for (int l = 0; l < SHORT_MAX_LEN; l++) begin
-          beat.short_valid[l][o] = o < 32'(i_payload.count)
-              && end_position - l >= -int'(info.tail_len);
+          reach_bound = l - o;
+          beat.short_valid[l][o] = o < 32'(i_payload.count) && (active_r
+              ? int'(reach_r) >= reach_bound : int'(i_restored.tail_len) >= reach_bound);
         end
       end
     end
@@ -182,13 +211,15 @@ module thr_matcher_feed
       hist_r          <= hist;
       len_r           <= len;
       base_r          <= base;
+      reach_r         <= reach_hold;
       rebuilding_r    <= rebuilding;
       step_r          <= step;
       first_r         <= first && !emit;
       payload_first_r <= payload_first;
       if (rebuilding && emit) begin
-        base_r <= base + START_W'(BEAT_BYTES);
-        step_r <= step + 1'b1;
+        base_r  <= base + START_W'(BEAT_BYTES);
+        reach_r <= reach_rebuild;
+        step_r  <= step + 1'b1;
         if (32'(step) == REBUILD_BEATS - 1) begin
           rebuilding_r    <= 1'b0;
           payload_first_r <= 1'b1;
@@ -198,6 +229,7 @@ module thr_matcher_feed
         hist_r          <= hist_nxt;
         len_r           <= len_nxt;
         base_r          <= base + START_W'(i_payload.count);
+        reach_r         <= reach_payload;
         payload_first_r <= 1'b0;
       end
     end

@@ -15,27 +15,31 @@ module thr_matcher_hash
     output hash_beat_t o_beat,
 
     input  logic                          i_table_req_valid,
-    input  table_req_t                    i_table_req,
+    input  table_cmd_t                    i_table_req,
     output logic                          o_table_ack,
     output logic       [TABLE_DATA_W-1:0] o_table_rdata
 );
 
   localparam int SEEDS = BLOOM_HASHES * H3_ROWS_PER_HASH;
   localparam int SEED_INDEX_W = $clog2(SEEDS);
+  localparam int SEED_COPIES = SEEDS / SEED_COPY_ROWS;
+  localparam int COPY_ROW_W = $clog2(SEED_COPY_ROWS);
 
   typedef logic [BLOOM_CLASSES-1:0][BLOOM_HASHES-1:0][BEAT_BYTES-1:0][HASH_GROUPS-1:0][BLOOM_HASH_W-1:0] partial_t;
   typedef logic [BLOOM_CLASSES-1:0][BLOOM_HASHES-1:0][BEAT_BYTES-1:0][BLOOM_HASH_W-1:0] hash_set_t;
 
-  logic       [1:0][SEEDS-1:0][BLOOM_HASH_W-1:0] seeds_r;
-  logic       [SEEDS-1:0][BLOOM_HASH_W-1:0]      seeds;
-  partial_t                                      partial;
-  hash_set_t                                     folded;
-  hash_beat_t                                    beat;
+  logic       [             1:0][       SEEDS-1:0][BLOOM_HASH_W-1:0] seeds_r;
+  logic       [       SEEDS-1:0][BLOOM_HASH_W-1:0]                   seeds;
+  partial_t                                                          partial;
+  hash_set_t                                                         folded;
+  hash_beat_t                                                        beat;
 
-  logic                                          req_owned;
-  logic                                          seed_write;
-  logic                                          ack_r;
-  logic       [BLOOM_HASH_W-1:0]                 rdata_r;
+  logic                                                              req_owned;
+  logic       [             1:0][ SEED_COPIES-1:0][BLOOM_HASH_W-1:0] copy_rdata;
+  logic       [BLOOM_HASH_W-1:0]                                     rdata;
+  logic                                                              owned_r;
+  logic                                                              ack_r;
+  logic       [BLOOM_HASH_W-1:0]                                     rdata_r;
 
   // Pick the seeds of the beat's bank
   assign seeds = i_beat.meta.gen[0] ? seeds_r[1] : seeds_r[0];
@@ -113,31 +117,77 @@ module thr_matcher_hash
   assign unused_beat = ^i_beat.short_valid;
 
   // Serve the seed table
-  assign req_owned  = i_table_req_valid && i_table_req.table_id == TABLE_H3_SEED;
-  assign seed_write = req_owned && i_table_req.write;
+  assign req_owned   = i_table_req_valid && i_table_req.table_id == TABLE_H3_SEED;
 
-  // Write one seed row, decoded per row to keep the write logic flat
+  // Give every group of seed rows its own copy of the command. The copy loads
+  // only when its group is named, so synthesis cannot merge the copies back into
+  // one register with the fan-out of the whole table.
   for (genvar bank = 0; bank < 2; bank++) begin : g_seed_bank
-    for (genvar i = 0; i < SEEDS; i++) begin : g_seed_row
+    for (genvar g = 0; g < SEED_COPIES; g++) begin : g_seed_copy
+      logic                    copy_load;
+      logic                    write_r;
+      logic                    read_r;
+      logic [  COPY_ROW_W-1:0] row_r;
+      logic [BLOOM_HASH_W-1:0] data_r;
+
+      assign copy_load = req_owned && i_table_req.bank == 1'(bank)
+          && i_table_req.index[SEED_INDEX_W-1:COPY_ROW_W] == (SEED_INDEX_W - COPY_ROW_W)'(g);
+
       always_ff @(posedge i_clk) begin
-        if (seed_write && i_table_req.bank == 1'(bank)
-            && i_table_req.index[SEED_INDEX_W-1:0] == SEED_INDEX_W'(i)) begin
-          seeds_r[bank][i] <= i_table_req.data[BLOOM_HASH_W-1:0];
+        if (!i_rst_n) begin
+          write_r <= 1'b0;
+          read_r  <= 1'b0;
+        end else begin
+          write_r <= copy_load && i_table_req.write;
+          read_r  <= copy_load && !i_table_req.write;
         end
+      end
+
+      always_ff @(posedge i_clk) begin
+        if (copy_load) begin
+          row_r  <= i_table_req.index[COPY_ROW_W-1:0];
+          data_r <= i_table_req.data[BLOOM_HASH_W-1:0];
+        end
+      end
+
+      // Write one row of the group
+      for (genvar r = 0; r < SEED_COPY_ROWS; r++) begin : g_row
+        always_ff @(posedge i_clk) begin
+          if (write_r && row_r == COPY_ROW_W'(r)) begin
+            seeds_r[bank][g*SEED_COPY_ROWS+r] <= data_r;
+          end
+        end
+      end
+
+      // Read one row of the group
+      always_comb begin
+        copy_rdata[bank][g] = '0;
+        if (read_r) begin
+          copy_rdata[bank][g] = seeds_r[bank][g*SEED_COPY_ROWS+int'(row_r)];
+        end
+      end
+    end
+  end
+
+  // Merge the group reads
+  always_comb begin
+    rdata = '0;
+    for (int bank = 0; bank < 2; bank++) begin
+      for (int g = 0; g < SEED_COPIES; g++) begin
+        rdata |= copy_rdata[bank][g];
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      owned_r <= 1'b0;
       ack_r   <= 1'b0;
       rdata_r <= '0;
     end else begin
-      ack_r   <= req_owned;
-      rdata_r <= '0;
-      if (req_owned && !i_table_req.write) begin
-        rdata_r <= seeds_r[i_table_req.bank][i_table_req.index[SEED_INDEX_W-1:0]];
-      end
+      owned_r <= req_owned;
+      ack_r   <= owned_r;
+      rdata_r <= rdata;
     end
   end
 
@@ -151,7 +201,7 @@ module thr_matcher_hash
     req_owned |-> 32'(i_table_req.index) < SEEDS);
 
   a_ack_follows :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) req_owned |=> o_table_ack);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) req_owned |-> ##2 o_table_ack);
 `endif
   // verilog_format: on
 

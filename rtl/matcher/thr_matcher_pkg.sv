@@ -44,6 +44,13 @@ package thr_matcher_pkg;
   localparam int SHORT_W = $clog2(SHORT_ENTRIES);
   localparam int SHORT_GROUP = SHORT_ENTRIES / SHORT_EVENTS_PER_BEAT;
 
+  // Table command as the matcher registers it, cut to its widest entry
+  localparam int TABLE_CMD_DATA_W = 64;
+
+  // Rows or entries written from one registered copy of the table command
+  localparam int SEED_COPY_ROWS = 32;
+  localparam int SHORT_COPY_ENTRIES = (SHORT_ENTRIES < 16) ? SHORT_ENTRIES : 16;
+
   // Per-class constants
   function automatic int window_bytes(int bloom_class);
     return 4 << bloom_class;
@@ -74,6 +81,24 @@ package thr_matcher_pkg;
     bloom_class = vec_class(bit_index);
     return vec_first_start(bloom_class) + bit_index - vec_base(bloom_class);
   endfunction
+
+  // Class and start offset of candidate bit j of a beat
+  function automatic int cand_class(int j);
+    return (j < HITS_W) ? j / BEAT_BYTES : vec_class(j - HITS_W);
+  endfunction
+
+  function automatic int cand_start(int j);
+    return (j < HITS_W) ? j % BEAT_BYTES - window_bytes(j / BEAT_BYTES) + 1 : vec_start(j - HITS_W);
+  endfunction
+
+  // Table command held by the matcher
+  typedef struct packed {
+    logic                        write;
+    logic                        bank;
+    logic [TABLE_ID_W-1:0]       table_id;
+    logic [TABLE_INDEX_W-1:0]    index;
+    logic [TABLE_CMD_DATA_W-1:0] data;
+  } table_cmd_t;
 
   // Packet state that travels with every beat
   typedef struct packed {

@@ -17,7 +17,7 @@ module thr_matcher_short
     output short_beat_t o_short,
 
     input  logic                          i_table_req_valid,
-    input  table_req_t                    i_table_req,
+    input  table_cmd_t                    i_table_req,
     output logic                          o_table_ack,
     output logic       [TABLE_DATA_W-1:0] o_table_rdata
 );
@@ -40,50 +40,54 @@ module thr_matcher_short
   } event_set_t;
 
   localparam int EVENT_QUEUE = 8;
+  localparam int SHORT_COPIES = SHORT_ENTRIES / SHORT_COPY_ENTRIES;
+  localparam int COPY_ENTRY_W = $clog2(SHORT_COPY_ENTRIES);
 
-  short_entry_t [1:0][SHORT_ENTRIES-1:0]                  entries_r;
-  logic         [        SHORT_ENTRIES-1:0][BEAT_BYTES-1:0] found;
-  logic         [        SHORT_ENTRIES-1:0][BEAT_BYTES-1:0] found_r;
-  logic                                                     stage_valid_r;
-  beat_meta_t                                               meta_r;
+  short_entry_t [                      1:0][SHORT_ENTRIES-1:0] entries_r;
+  logic         [        SHORT_ENTRIES-1:0][   BEAT_BYTES-1:0] found;
+  logic         [        SHORT_ENTRIES-1:0][   BEAT_BYTES-1:0] found_r;
+  logic                                                        stage_valid_r;
+  beat_meta_t                                                  meta_r;
 
-  logic         [        SHORT_ENTRIES-1:0]                 done_r;
-  logic         [        SHORT_ENTRIES-1:0]                 done_nxt;
-  logic         [        SHORT_ENTRIES-1:0]                 event_valid;
-  logic         [        SHORT_ENTRIES-1:0][     POS_W-1:0] event_pos;
-  event_set_t                                               event_set;
-  logic                                                     queue_push;
-  logic                                                     queue_ready;
-  logic                                                     queue_valid;
-  event_set_t                                               queue_head;
-  logic         [$clog2(EVENT_QUEUE+1)-1:0]                 queue_count;
-  logic                                                     load;
-  logic         [        SHORT_ENTRIES-1:0]                 unused_hi;
-  logic         [        SHORT_ENTRIES-1:0][     POS_W-1:0] stage_hi;
-  logic                                                     entry_write;
+  logic         [        SHORT_ENTRIES-1:0]                    done_r;
+  logic         [        SHORT_ENTRIES-1:0]                    done_nxt;
+  logic         [        SHORT_ENTRIES-1:0]                    event_valid;
+  logic         [        SHORT_ENTRIES-1:0][        POS_W-1:0] event_pos;
+  event_set_t                                                  event_set;
+  logic                                                        queue_push;
+  logic                                                        queue_ready;
+  logic                                                        queue_valid;
+  event_set_t                                                  queue_head;
+  logic         [$clog2(EVENT_QUEUE+1)-1:0]                    queue_count;
+  logic                                                        load;
+  logic         [        SHORT_ENTRIES-1:0]                    unused_hi;
+  logic         [        SHORT_ENTRIES-1:0][        POS_W-1:0] stage_hi;
 
-  logic                                                     hold_r;
-  logic         [        SHORT_ENTRIES-1:0]                 pending_r;
-  logic         [        SHORT_ENTRIES-1:0][     POS_W-1:0] pos_r;
-  logic                                                     end_pending_r;
-  pkt_end_t                                                 pkt_end_r;
-  logic         [        SHORT_ENTRIES-1:0]                 picked;
-  short_beat_t                                              out_beat;
-  logic                                                     out_valid;
-  logic                                                     out_ready;
-  logic                                                     finishing;
+  logic                                                        hold_r;
+  logic         [        SHORT_ENTRIES-1:0]                    pending_r;
+  logic         [        SHORT_ENTRIES-1:0][        POS_W-1:0] pos_r;
+  logic                                                        end_pending_r;
+  pkt_end_t                                                    pkt_end_r;
+  logic         [        SHORT_ENTRIES-1:0]                    picked;
+  short_beat_t                                                 out_beat;
+  logic                                                        out_valid;
+  logic                                                        out_ready;
+  logic                                                        finishing;
 
-  logic                                                     req_owned;
-  logic                                                     ack_r;
-  logic         [                     63:0]                 rdata_r;
+  logic                                                        req_owned;
+  short_entry_t [                      1:0][ SHORT_COPIES-1:0] copy_entry;
+  short_entry_t                                                read_entry;
+  logic                                                        owned_r;
+  logic                                                        ack_r;
+  logic         [                     63:0]                    rdata_r;
 
   // Compare every entry at every end position from its lower bound on. Each
   // length is compared at fixed byte positions and then picked by the entry's
   // length, because a byte select that moves with the length costs a shifter
   // per byte.
   for (genvar n = 0; n < SHORT_ENTRIES; n++) begin : g_compare
-    short_entry_t             entry;
-    logic signed [DIFF_W-1:0] lo_offset;
+    short_entry_t              entry;
+    logic signed  [DIFF_W-1:0] lo_offset;
 
     assign entry = i_beat.meta.gen[0] ? entries_r[1][n] : entries_r[0][n];
     assign lo_offset = DIFF_W'(signed'({1'b0, entry.lo})) - DIFF_W'(i_beat.meta.base);
@@ -267,15 +271,33 @@ module thr_matcher_short
   // Serve the short-string table
   assign req_owned = i_table_req_valid && i_table_req.table_id == TABLE_SHORT;
 
-  assign entry_write = req_owned && i_table_req.write;
-
-  // Write one entry, decoded per entry to keep the reads at fixed positions
+  // Give every group of entries its own copy of the command, loaded only when
+  // the group is named so that synthesis keeps the copies apart
   for (genvar bank = 0; bank < 2; bank++) begin : g_entry_bank
-    for (genvar n = 0; n < SHORT_ENTRIES; n++) begin : g_entry
+    for (genvar g = 0; g < SHORT_COPIES; g++) begin : g_entry_copy
+      logic                            copy_load;
+      logic                            write_r;
+      logic                            read_r;
+      logic         [COPY_ENTRY_W-1:0] slot_r;
+      short_entry_t                    entry_r;
+
+      assign copy_load = req_owned && i_table_req.bank == 1'(bank)
+          && (TABLE_INDEX_W'(i_table_req.index[SHORT_W-1:0]) >> COPY_ENTRY_W) == TABLE_INDEX_W'(g);
+
       always_ff @(posedge i_clk) begin
-        if (entry_write && i_table_req.bank == 1'(bank)
-            && i_table_req.index[SHORT_W-1:0] == SHORT_W'(n)) begin
-          entries_r[bank][n] <= '{
+        if (!i_rst_n) begin
+          write_r <= 1'b0;
+          read_r  <= 1'b0;
+        end else begin
+          write_r <= copy_load && i_table_req.write;
+          read_r  <= copy_load && !i_table_req.write;
+        end
+      end
+
+      always_ff @(posedge i_clk) begin
+        if (copy_load) begin
+          slot_r <= i_table_req.index[COPY_ENTRY_W-1:0];
+          entry_r <= '{
               bytes: i_table_req.data[23:0],
               len: i_table_req.data[25:24],
               lo: i_table_req.data[32+:POS_W],
@@ -283,26 +305,47 @@ module thr_matcher_short
           };
         end
       end
+
+      // Write one entry, decoded per entry to keep the reads at fixed positions
+      for (genvar n = 0; n < SHORT_COPY_ENTRIES; n++) begin : g_entry
+        always_ff @(posedge i_clk) begin
+          if (write_r && slot_r == COPY_ENTRY_W'(n)) begin
+            entries_r[bank][g*SHORT_COPY_ENTRIES+n] <= entry_r;
+          end
+        end
+      end
+
+      // Read one entry of the group
+      always_comb begin
+        copy_entry[bank][g] = '0;
+        if (read_r) begin
+          copy_entry[bank][g] = entries_r[bank][g*SHORT_COPY_ENTRIES+int'(slot_r)];
+        end
+      end
+    end
+  end
+
+  // Merge the group reads
+  always_comb begin
+    read_entry = '0;
+    for (int bank = 0; bank < 2; bank++) begin
+      for (int g = 0; g < SHORT_COPIES; g++) begin
+        read_entry |= copy_entry[bank][g];
+      end
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      owned_r <= 1'b0;
       ack_r   <= 1'b0;
       rdata_r <= '0;
     end else begin
-      short_entry_t entry;
-      entry = '0;
-      for (int n = 0; n < SHORT_ENTRIES; n++) begin
-        if (i_table_req.index[SHORT_W-1:0] == SHORT_W'(n)) begin
-          entry = i_table_req.bank ? entries_r[1][n] : entries_r[0][n];
-        end
-      end
-      ack_r   <= req_owned;
-      rdata_r <= '0;
-      if (req_owned && !i_table_req.write) begin
-        rdata_r <= {2'b00, entry.hi, 2'b00, entry.lo, 6'b0, entry.len, entry.bytes};
-      end
+      owned_r <= req_owned;
+      ack_r <= owned_r;
+      rdata_r <= {
+        2'b00, read_entry.hi, 2'b00, read_entry.lo, 6'b0, read_entry.len, read_entry.bytes
+      };
     end
   end
 
@@ -323,7 +366,7 @@ module thr_matcher_short
     req_owned |-> 32'(i_table_req.index) < SHORT_ENTRIES);
 
   a_ack_follows :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) req_owned |=> o_table_ack);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) req_owned |-> ##2 o_table_ack);
 `endif
   // verilog_format: on
 
