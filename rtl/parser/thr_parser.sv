@@ -53,8 +53,19 @@ module thr_parser
   localparam int OFFSET_W = 8;
   localparam int END_W = IP_LEN_W + 1;
   localparam int HEADER_SLOTS = 8;
-  localparam int END_SLOTS = 8;
-  localparam int SLOT_W = $clog2(END_SLOTS + 1);
+  localparam int RESULT_SLOTS = 8;
+  localparam int SLOT_W = $clog2(HEADER_SLOTS + 1);
+  localparam int RESULT_SLOT_W = $clog2(RESULT_SLOTS + 1);
+
+  // Give every packet in flight an end slot. The flow manager takes an end record only
+  // after the packet's descriptor, which trails ingress by many packets behind context
+  // misses or a busy matcher.
+  localparam int END_SLOTS = PKTS_IN_FLIGHT;
+  localparam int END_SLOT_W = $clog2(END_SLOTS + 1);
+  localparam int END_HEAD_SLOTS = 8;
+  localparam int END_HEAD_W = $clog2(END_HEAD_SLOTS + 1);
+  localparam int END_OVER_SLOTS = END_SLOTS - END_HEAD_SLOTS;
+  localparam int END_OVER_W = $clog2(END_OVER_SLOTS + 1);
   localparam int BEAT_SLOTS = 32;
   localparam int RESULT_W = PKT_NUM_W + 1 + OFFSET_W + END_W + 1;
 
@@ -65,7 +76,8 @@ module thr_parser
   logic start_prev_r;
   logic [CREDIT_W-1:0] credit_r;
   logic [SLOT_W-1:0] header_pending_r;
-  logic [SLOT_W-1:0] end_pending_r;
+  logic [RESULT_SLOT_W-1:0] result_pending_r;
+  logic [END_SLOT_W-1:0] end_pending_r;
   logic [PKT_NUM_W-1:0] pkt_num_r;
   logic frame_in_ready;
   logic beat_in_ready;
@@ -74,16 +86,18 @@ module thr_parser
   logic accept;
   logic accept_first;
   logic header_retire;
+  logic result_ready;
   logic end_pop;
   logic [BEAT_COUNT_W-1:0] beat_count;
   logic [SLOT_W-1:0] header_count;
-  logic [SLOT_W-1:0] result_count;
-  logic [SLOT_W-1:0] end_count;
+  logic [RESULT_SLOT_W-1:0] result_count;
+  logic [END_SLOT_W-1:0] end_count;
 
   assign start_blocked = credit_r == '0
                       || start_prev_r
                       || header_pending_r == SLOT_W'(HEADER_SLOTS)
-                      || end_pending_r == SLOT_W'(END_SLOTS);
+                      || result_pending_r == RESULT_SLOT_W'(RESULT_SLOTS)
+                      || end_pending_r == END_SLOT_W'(END_SLOTS);
   assign tready = frame_in_ready && beat_in_ready && !(first_r && start_blocked);
   assign o_s_axis_tready = i_rst_n && tready;
   assign accept = i_s_axis_tvalid && tready;
@@ -95,6 +109,7 @@ module thr_parser
       start_prev_r <= 1'b0;
       credit_r <= CREDIT_W'(PKTS_IN_FLIGHT);
       header_pending_r <= '0;
+      result_pending_r <= '0;
       end_pending_r <= '0;
       pkt_num_r <= '0;
     end else begin
@@ -104,7 +119,9 @@ module thr_parser
       start_prev_r <= accept_first;
       credit_r <= credit_r - CREDIT_W'(accept_first) + CREDIT_W'(i_credit_return);
       header_pending_r <= header_pending_r + SLOT_W'(accept_first) - SLOT_W'(header_retire);
-      end_pending_r <= end_pending_r + SLOT_W'(accept_first) - SLOT_W'(end_pop);
+      result_pending_r <= result_pending_r + RESULT_SLOT_W'(accept_first)
+          - RESULT_SLOT_W'(result_ready);
+      end_pending_r <= end_pending_r + END_SLOT_W'(accept_first) - END_SLOT_W'(end_pop);
       if (accept_first) begin
         pkt_num_r <= pkt_num_r + 1'b1;
       end
@@ -303,7 +320,6 @@ module thr_parser
   // Parse results for the realigner
   logic result_in_ready;
   logic result_valid;
-  logic result_ready;
   logic [RESULT_W-1:0] result;
   logic [PKT_NUM_W-1:0] result_pkt_num;
   logic result_inspect;
@@ -312,7 +328,7 @@ module thr_parser
   logic result_headers_cut;
 
   thr_fifo #(
-      .DEPTH(END_SLOTS),
+      .DEPTH(RESULT_SLOTS),
       .WIDTH(RESULT_W)
   ) u_result_fifo (
       .i_clk(i_clk),
@@ -363,21 +379,55 @@ module thr_parser
 
   assign o_payload_valid = i_rst_n && payload_valid;
 
-  // End records
+  // End records. The head FIFO keeps the depth and timing of the flow manager's end
+  // input, and records that find it full or the overflow FIFO in use wait in the
+  // overflow FIFO, so that order is kept.
+  logic end_head_in_ready;
+  logic end_head_push;
+  end_rec_t end_head_in;
+  logic end_over_in_ready;
+  logic end_over_valid;
+  end_rec_t end_over;
+  logic end_direct;
+  logic [END_HEAD_W-1:0] end_head_count;
+  logic [END_OVER_W-1:0] end_over_count;
+
+  assign end_direct = end_over_count == '0 && end_head_in_ready;
+  assign end_head_push = end_direct ? end_push : end_over_valid;
+  assign end_head_in = end_direct ? end_in : end_over;
+
   thr_fifo #(
-      .DEPTH(END_SLOTS),
+      .DEPTH(END_OVER_SLOTS),
+      .WIDTH($bits(end_rec_t))
+  ) u_end_overflow (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(end_push && !end_direct),
+      .o_ready(end_over_in_ready),
+      .i_data (end_in),
+      .o_valid(end_over_valid),
+      .i_ready(end_head_in_ready),
+      .o_data (end_over),
+      .o_count(end_over_count)
+  );
+
+  thr_fifo #(
+      .DEPTH(END_HEAD_SLOTS),
       .WIDTH($bits(end_rec_t))
   ) u_end_fifo (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(end_push),
-      .o_ready(end_in_ready),
-      .i_data (end_in),
+      .i_valid(end_head_push),
+      .o_ready(end_head_in_ready),
+      .i_data (end_head_in),
       .o_valid(end_valid),
       .i_ready(i_end_ready),
       .o_data (o_end),
-      .o_count(end_count)
+      .o_count(end_head_count)
   );
+
+  assign end_in_ready = end_direct || end_over_in_ready;
+  assign end_count = END_SLOT_W'(end_head_count) + END_SLOT_W'(end_over_count);
 
   assign o_end_valid = i_rst_n && end_valid;
   assign end_pop = o_end_valid && i_end_ready;
@@ -423,7 +473,8 @@ module thr_parser
 
   a_queues_reserved :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    header_count <= header_pending_r && result_count <= end_pending_r && end_count <= end_pending_r);
+    header_count <= header_pending_r && result_count <= result_pending_r
+    && end_count <= end_pending_r);
 
   a_beats_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) beat_count <= BEAT_COUNT_W'(BEAT_SLOTS));
@@ -438,7 +489,8 @@ module thr_parser
 
   a_pending_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    end_pending_r <= SLOT_W'(END_SLOTS) && header_pending_r <= SLOT_W'(HEADER_SLOTS));
+    end_pending_r <= END_SLOT_W'(END_SLOTS) && result_pending_r <= RESULT_SLOT_W'(RESULT_SLOTS)
+    && header_pending_r <= SLOT_W'(HEADER_SLOTS));
 
   a_frame_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
