@@ -21,9 +21,11 @@ set_load 3.898 [all_outputs]
 
 # Reset before placement
 # The reset net is not buffered until placement, so its fanout of every control
-# flop gives a delay that means nothing yet. It is a false path here and is
-# timed after placement.
-set_false_path -from [get_ports i_rst_n]
+# flop gives a delay that means nothing yet. It is a false path in make synth and
+# is timed like any other input in the layout flow (make pnr), which buffers it.
+if {![info exists ::env(THR_PNR)]} {
+  set_false_path -from [get_ports i_rst_n]
+}
 
 # Path groups
 set registers [all_registers]

@@ -1,0 +1,36 @@
+# Stock-flow settings for one unit of one build on ASAP7
+
+THR_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+THR_UNIT ?= control
+THR_BUILD ?= small
+THR_MACROS := $(basename $(notdir $(wildcard $(THR_ROOT)/syn/macros/*.sv)))
+
+export PLATFORM = asap7
+export DESIGN_NAME = thr_$(THR_UNIT)
+export DESIGN_NICKNAME = thr_$(THR_BUILD)_$(THR_UNIT)
+export THR_PNR = 1
+
+# Sources of the build, with the RAM wrappers mapped to the platform macros
+export VERILOG_FILES = $(addprefix $(THR_ROOT)/,$(shell grep '\.sv$$' $(THR_ROOT)/rtl/thr_$(THR_BUILD).f))
+export VERILOG_INCLUDE_DIRS = $(THR_ROOT)/rtl
+export VERILOG_DEFINES = -D THR_ASAP7 $(if $(filter small,$(THR_BUILD)),-D THR_SMALL)
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_SLANG_ARGS = --unroll-limit 1000000
+export SYNTH_ARGS = -noabc
+export ADDER_MAP_FILE =
+export SDC_FILE = $(THR_ROOT)/syn/thr_top.sdc
+
+# Both corners, each with the macros' single-corner models
+export CORNER = WC
+export CORNERS = WC BC
+export ADDITIONAL_LEFS = $(foreach macro,$(THR_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(THR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# Floorplan
+export CORE_UTILIZATION ?= 40
+export PLACE_DENSITY ?= 0.60
+export SKIP_LAST_GASP = 1
