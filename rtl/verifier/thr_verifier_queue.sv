@@ -17,32 +17,6 @@ module thr_verifier_queue #(
     output logic [COUNT_W-1:0] o_count
 );
 
-  logic               in_valid_r;
-  logic [  WIDTH-1:0] in_data_r;
-  logic               fifo_ready;
-  logic [COUNT_W-1:0] fifo_count;
-  logic [COUNT_W-1:0] held;
-
-  // Register the input beat
-  // The push fans out to the write enable of every RAM macro of the queue, so it
-  // starts from a flop and not from the input port. The registered beat keeps a
-  // place of its own in the count, so it always finds room.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      in_valid_r <= 1'b0;
-    end else begin
-      in_valid_r <= i_valid && o_ready;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    in_data_r <= i_data;
-  end
-
-  assign held    = fifo_count + COUNT_W'(in_valid_r);
-  assign o_ready = held != COUNT_W'(DEPTH);
-  assign o_count = held;
-
   thr_fifo #(
       .DEPTH        (DEPTH),
       .WIDTH        (WIDTH),
@@ -50,13 +24,13 @@ module thr_verifier_queue #(
   ) u_fifo (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(in_valid_r),
-      .o_ready(fifo_ready),
-      .i_data (in_data_r),
+      .i_valid(i_valid),
+      .o_ready(o_ready),
+      .i_data (i_data),
       .o_valid(o_valid),
       .i_ready(i_ready),
       .o_data (o_data),
-      .o_count(fifo_count)
+      .o_count(o_count)
   );
 
   // verilog_format: off
@@ -103,10 +77,6 @@ module thr_verifier_queue #(
   a_offered_soon :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     wait_r <= 2'd2);
-
-  a_room_for_input :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    in_valid_r |-> fifo_ready);
 
   a_count_matches :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
