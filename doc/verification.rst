@@ -557,6 +557,12 @@ every testbench, beside the mutants, took longer than CI allows. You run it with
 The script prints the logs in a fixed order, then the time of every check, and ends
 with the count of checks passed and failed.
 
+``make test-top`` splits each build's test list into two shards of about equal
+processor time and runs all four at once, each in its own process (``TOP_SHARDS`` sets
+the count). A test draws its traffic from the random stream that the tests before it
+in its shard leave behind, so a failure is reproduced by running its whole shard list,
+which ``dv/tb/run_top.sh`` prints.
+
 Two measures keep the mutants short. Each mutant's test runs on the build made just
 before it, because ``dv/mutants/run.sh`` passes ``-o <target>-build`` to make, and the
 Verilator builds share compiled testbench and runtime objects through ccache. The cache

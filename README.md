@@ -71,6 +71,7 @@ Coverage runs outside CI with `make coverage`.
 | `mutants` | The deliberate one-line faults of `dv/mutants/mutants.tsv`, each against its unit's test, or proved equivalent by its Yosys equivalence script |
 | `soak` | `random_soak`, 50,000 frames per build on the seeds in `SOAK_SEEDS`, outside CI |
 | `synth` | Yosys and OpenSTA at 425 MHz on ASAP7, outside CI |
+| `pnr` | The OpenROAD flow on ASAP7 for the units in `PNR_UNITS` of the builds in `PNR_BUILDS`, each as its own block, timed at the slow and fast corners, outside CI |
 | `model` | Murphi models of the flow context protocol, outside CI (Debian package rumur) |
 | `format` | Verible formatting of the SystemVerilog sources |
 
@@ -87,16 +88,23 @@ the run.
 | Candidate queue loses, duplicates and reorders nothing (flops and RAM) | unbounded |
 | Egress releases frames in ingress order with exactly one verdict each, credits and buffer counts within their limits | unbounded |
 | A held egress beat whose verdict is in leaves within three cycles while ready is low at most two cycles in a row | bounded, depth 18 |
-| At most one cache entry per context index, no entry reassigned while pinned or filling, no memory read ahead of an unacknowledged write-back of the same index | bounded, depth 16 |
-| A read slot's data is written only into the entry that issued it | bounded, depth 13 |
-| Match records leave in packet order | bounded, depth 15 |
+| At most one cache entry per context index, no entry reassigned while pinned or filling, no memory read ahead of an unacknowledged write-back of the same index | unbounded |
+| A read slot's data is written only into the entry that issued it, in order | unbounded |
+| Match records leave in packet order | unbounded |
 
-The proofs run at reduced sizes set by the define `THR_FORMAL` in `thr_pkg`, and each
-property is also a concurrent assertion in the RTL that runs in the Verilator tests.
+The proofs run at reduced sizes set by the define `THR_FORMAL` in `thr_pkg`. The
+flow-cache, read-slot and match-stream proofs are k-inductions that hold with the
+invariants in their bind files under `dv/formal/`, and each has a cover task that
+reaches its key event (for example a read that completes while the other slot is
+open). Each property is also a concurrent assertion in the RTL that runs in the
+Verilator tests. `doc/verification.rst` lists the tasks and their depths.
 
 ## Measured results
 
-Top-level figures come from `make test-top` at seed 1, both builds.
+Top-level figures come from `make test-top` at seed 1, both builds. The large build's
+figures for full tables, the one-byte short table and missing contexts come from the
+run made before this release, on an RTL that still had a register at the verifier's
+candidate input (one cycle more for every candidate and end marker).
 
 | Figure | Large | Small | Target |
 | --- | --- | --- | --- |
@@ -104,10 +112,10 @@ Top-level figures come from `make test-top` at seed 1, both builds.
 | Ingress stall cycles, one 9,000-byte frame then 200 64-byte frames (`jumbo_then_small`) | 0 | 0 | 0 |
 | 64-byte frame, first ingress beat to last egress beat (`latency_64`) | 44 cycles | 48 cycles | 48 |
 | Full tables, 512 (128) flows, 64, 512, 1,514, 9,000-byte and random frames (`perf_full_tables`) | 1.000 beats per cycle | 1.000 | 1 |
-| Full tables, 128 and 256-byte frames (`perf_full_tables`) | 0.879, 0.884 | 1.000, 1.000 | 1 |
-| One-byte short table, 64, 128, 256, 512-byte frames (`perf_short_bytes`) | 0.821, 0.475, 0.467, 0.603 | 1.000 each | 1 |
+| Full tables, 128 and 256-byte frames (`perf_full_tables`) | 0.899, 0.951 | 1.000, 1.000 | 1 |
+| One-byte short table, 64, 128, 256, 512-byte frames (`perf_short_bytes`) | 0.829, 0.496, 0.490, 0.608 | 1.000 each | 1 |
 | One-byte short table, 1,514, 9,000-byte and random frames (`perf_short_bytes`) | 1.000 | 1.000 | 1 |
-| Every context missing at 100-cycle latency, 256-byte and random 256 to 9,000-byte frames (`perf_context_miss`) | 0.526, 1.000 | 1.000, 1.000 | 1 |
+| Every context missing at 100-cycle latency, 256-byte and random 256 to 9,000-byte frames (`perf_context_miss`) | 0.901, 1.000 | 1.000, 1.000 | 1 |
 | Bloom candidates per offset, classes 0, 1, 2, over a million offsets each (`perf_bloom_rate`) | 2.09, 1.68, 1.81 x 10^-4 | 2.06, 1.92, 2.05 x 10^-4 | at most 3.66 x 10^-4 |
 | Every offset hits, prefix groups of four (`perf_all_hits`) | 4.61% of line rate (23.6 cycles per beat) | 4.61% of line rate (23.6 cycles per beat) | above 4% |
 | Every offset hits, eight-bucket chains of 40 strings (`perf_all_hits_chain`) | 0.44% (244.9 cycles per beat) | 0.45% (243.4 cycles per beat) | above 4% |
@@ -136,46 +144,68 @@ The stage-by-stage latency of a 64-byte frame is in the Performance section of
 the slow corner, unit by unit, with the constraints in `syn/thr_top.sdc`. The RAM
 wrappers pick the macro shape by total macro area, counting the placement halo, and
 then by count. The figures below are from `make synth` runs of single units on the RTL
-of this release, except where noted. No whole build was run.
+of this release, except the small matcher's, which is from its RTL before the last
+change to the candidate builder (its run on this release did not finish). No whole
+build was run.
 
 | Build | Unit | Cells | Macros | Worst setup slack |
 | --- | --- | ---: | --- | ---: |
-| large | parser | 42,131 | 7 fakeregfile_32x46 | +468 ps |
+| large | parser | 47,235 | 7 fakeregfile_32x46 | +530 ps |
 | large | classifier | 348,557 | 7 fakeram7_128x64, 2 fakeram7_64x21, 4 fakeregfile_64x64 | +1,130 ps |
 | large | flow | 175,277 | 64 fakeregfile_128x64, 8 fakeregfile_64x64 | +133 ps |
-| large | verifier | 259,437 | 240 fakeram7_128x64, 80 fakeram7_256x256, 168 fakeram7_256x32, 37 fakeregfile_64x64 | not timed |
+| large | matcher | not finished | | |
+| large | verifier | 259,437 | 240 fakeram7_128x64, 80 fakeram7_256x256, 168 fakeram7_256x32, 37 fakeregfile_64x64 | -116 ps |
+| large | correlator | not finished | | |
 | large | egress | 9,994 | 44 fakeregfile_128x64 | +731 ps |
 | large | control | 14,325 | none | +1,117 ps |
-| small | parser | 35,483 | 4 fakeregfile_32x46 | +634 ps |
+| small | parser | 40,582 | 4 fakeregfile_32x46 | +666 ps |
 | small | classifier | 91,853 | 1 fakeram7_128x64, 9 fakeram7_64x21 | +1,183 ps |
 | small | flow | 74,557 | 16 fakeregfile_128x64, 8 fakeregfile_64x64 | +195 ps |
-| small | matcher | 694,840 | 768 fakeram7_64x21 | -6,498 ps |
+| small | matcher | 706,901 | 768 fakeram7_64x21 | -111 ps |
 | small | verifier | 163,859 | 110 fakeram7_128x64, 60 fakeram7_64x21, 19 fakeregfile_64x64 | +634 ps |
-| small | correlator | 255,942 | 196 fakeregfile_128x64, 64 fakeregfile_64x64, 5 fakeregfile_32x46 | -870 ps |
+| small | correlator | 251,869 | 196 fakeregfile_128x64, 64 fakeregfile_64x64, 5 fakeregfile_32x46 | +329 ps |
 | small | egress | 6,118 | 28 fakeregfile_128x64 | +794 ps |
 | small | control | 14,252 | none | +1,107 ps |
 
-The small correlator figure is from its RTL before the last walker and short-queue
-changes. The large verifier finished Yosys but its timing run was not completed. The
-large matcher and correlator were not run.
+The large verifier's only failing path runs from the candidate input valid through one
+unbuffered gate to the write enables of the candidate queue's macros. A register at the
+queue input gave +458 ps, but it delayed the end marker and so the 64-byte latency by a
+cycle, and it was taken out again. The large matcher and correlator did not finish: Yosys had not finished mapping the large correlator's 576,000 generic cells
+with ABC after 5,400 s, and the large matcher was stopped in the same step.
+
+## Layout
+
+`make pnr` takes one unit of one build at a time through the stock OpenROAD flow on
+ASAP7 (`syn/config.mk`, the SDC of `make synth` with the reset timed), then times the
+routed design at the slow (WC) and fast (BC) corners and fails on an unrouted net, a
+router DRC violation or a negative slack. So far only the small control unit has been
+run.
+
+| Build | Unit | Cells | Area | Macros | WC setup | WC hold | BC setup | BC hold | DRC | Flow time |
+| --- | --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: |
+| small | control | 21,153 | 2,764 um2 | 0 | +734 ps | +37 ps | +848 ps | +34 ps | 0 | 83 min |
+
+The flow time is the sum of the stage times on a machine shared with other builds.
+Detailed routing took 42 minutes and 8 GB of memory.
 
 ## Known issues
 
-- With full tables the large build stalls ingress on 128 and 256-byte frames (0.879
-  and 0.884 beats per cycle in `perf_full_tables`), although the rule correlator alone
-  keeps line rate on such frames (3.99 and 7.28 cycles per packet in its testbench).
-  The unit that holds ingress has not yet been found.
-- With the short table of 64 one-byte strings the large build runs at 0.821, 0.475,
-  0.467 and 0.603 beats per cycle on 64, 128, 256 and 512-byte frames
-  (`perf_short_bytes`). The short-event stream from the matcher carries four events a
-  transfer and its end marker in a transfer of its own, and the correlator keeps pace
-  with that stream (its testbench checks cycles against transfers). A stream of eight
-  events a transfer would also need 32 rule-list banks or twelve expanders, which a
-  trial outside this release put at 2.49, 5.75 and 9.43 cycles for 2, 4 and 8 beats.
-- With every context missing at 100-cycle latency, the large build runs at 0.526
-  beats per cycle on 256-byte frames at the top level (`perf_context_miss`), while the
-  flow manager alone takes a header every eight cycles, its line rate, in its own
-  testbench. The small build meets the target. The cause has not yet been found.
+- With full tables the large build stalls ingress on 128 and 256-byte frames (0.899
+  and 0.951 beats per cycle in `perf_full_tables`). The first cause, an eight-packet
+  limit on end records in the parser, is removed: the parser now holds an end record
+  for every packet in flight. What remains is the matcher, which takes about 4.5 cycles
+  for a 4-beat packet and 8.7 for an 8-beat one, because its short-event stream
+  carries four events a transfer and gives each packet's end marker a transfer of its
+  own.
+- With the short table of 64 one-byte strings the large build runs at 0.829, 0.496,
+  0.490 and 0.608 beats per cycle on 64, 128, 256 and 512-byte frames
+  (`perf_short_bytes`), for the same reason. A stream of eight events a transfer would
+  also need 32 rule-list banks or twelve expanders in the correlator, which a trial
+  outside this release put at 2.49, 5.75 and 9.43 cycles for 2, 4 and 8 beats.
+- With every context missing at 100-cycle latency, the large build runs at 0.901 beats
+  per cycle on 256-byte frames (`perf_context_miss`). The parser's end-record limit
+  accounted for most of the stall (0.526 before). The unit behind the rest is not yet
+  confirmed. The small build meets the target.
 - When every offset hits and the hit windows lead into prefix groups that span a chain,
   each candidate walks the whole chain: 0.44% (large) and 0.45% (small) of line rate with
   eight-bucket chains of 40 strings (`perf_all_hits_chain`). A class-2 group of 32 strings takes
@@ -191,27 +221,32 @@ large matcher and correlator were not run.
 - The classifier takes a header every two cycles, the same rate as the flow context
   manager. After a stall that leaves N header records queued in the parser,
   back-to-back 64-byte frames keep their class vectors 2N cycles late.
-- 425 MHz is not met everywhere. The small matcher misses by 6,498 ps on the fan-out of
-  the table request to about 20,000 H3 seed flops, and by 420 ps in the candidate
-  builder. The small correlator misses by 870 ps on the verdict builder's pick of
-  completed rules across 32 banks, measured before its last walker changes. The large
-  matcher and correlator were not run, the large verifier was not timed, and no whole
-  build was run. `make pnr`, the gate-level checks and release 1.0 wait for timing.
-- Coverage does not run in CI, because the instrumented builds of every test took too
-  long beside the other checks, and `make coverage` has not yet been run to its end. A
-  partial run of the unit testbenches (matcher, correlator and top level missing) gave
-  86.4% of lines and 89.8% of branches. The cover points `c_counter_snapshot_carry` and
-  `c_verdict_fifo_full` were never hit in it. The figures are in `doc/verification.rst`.
-- The flow cache, read-slot and match-stream proofs are bounded (depths 16, 13 and 15),
-  because their unbounded runs did not finish in 20 minutes. At depth 13 the read-slot
-  proof does not reach a read that completes while the other slot is open.
+- 425 MHz is not met everywhere. The small matcher misses by 111 ps in its candidate
+  builder after two restructurings (-420, -294 and -111 ps), on the path from the queue
+  count through the packet-end search and the length select to the skid buffer. A third
+  change, in this release, keeps the distance to the packet end in a register and picks
+  the length in two levels, and has not been synthesized to the end.
+  Its table-request fan-out (-6,498 ps before) now meets timing. The large verifier
+  misses by 116 ps on the fan-out of its candidate input valid to the write enables of
+  the queue's macros. The large matcher and correlator did not finish synthesis, and no
+  whole build was run.
+- `make pnr` has been run only on the small control unit. The other units, the gate-level
+  checks and release 1.0 wait for timing.
+- `make coverage` has not been run to its end. The instrumented top-level builds take
+  over 30 minutes each on a shared machine. A partial run of the unit testbenches gave
+  86.4% of lines and 89.8% of branches. The control testbench now hits
+  `c_counter_snapshot_carry`. The top-level test `verdict_fifo_full` is written for
+  `c_verdict_fifo_full`, but its hit is not yet confirmed by an instrumented run.
+- The egress progress proof is bounded (depth 18). The other proofs are unbounded.
 - m017 is waived as equivalent (`dv/mutants/waived.tsv`). m021 survives its test and
   is proved equivalent by a Yosys `equiv_induct` script rather than by eqy, whose split
   of the matcher did not finish, and only in the small build. m022 is killed by the
   large build's matcher test, although its script proves it equivalent in the small
   build, so equivalence in one build says nothing of the other.
-- `make soak` (50,000 frames per build on four seeds) has not been run yet. CI runs
-  `random_long`, 2,000 frames per build.
+- `make soak` has been run only in part: seed 11 on the large build passed (50,000
+  frames, 3,603 rules fired, 25 swaps, 273 context errors, 3,190 s on a shared
+  machine), before the parser's end-record change. Seeds 23, 37 and 41 and the small
+  build were not run. CI runs `random_long`, 2,000 frames per build.
 - The top-level random run injects context read errors only on the first segment of a
   context never used before. The other read and write error cases are directed, in
   `context_errors`. The context image check does not compare the tail hit vector or
@@ -223,7 +258,8 @@ large matcher and correlator were not run.
 - Yosys's check pass does not finish on the flattened design in CI time, so `elab`
   checks each module on its own. Combinational loops that cross module boundaries are
   left to Verilator's lint.
-- CI takes about 35 minutes of checks on this 8-core machine, against the aim of half
-  an hour. The top-level tests of both builds are the longest part (35 minutes, run
-  side by side with the unit tests), then the mutants (28 minutes), lint (7) and elab
-  (7).
+- CI took 42 minutes of checks on this 8-core machine in the run made before this
+  release, against the aim of half an hour. The mutants (41 minutes) and the top-level
+  tests (42 minutes, most of it building both top levels beside the mutants) are the
+  long parts. The top-level tests run in two shards per build, four processes side by
+  side, and their runs took at most 8 minutes.
