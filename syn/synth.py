@@ -25,6 +25,7 @@ def parse_args():
     parser.add_argument("--whole", default="", help="builds also run with thr_top as the top")
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--timeout", type=int, default=5400, help="seconds per tool run")
+    parser.add_argument("--abc-fast", default="", help="build:unit pairs mapped with ABC's fast script")
     return parser.parse_args()
 
 
@@ -154,6 +155,8 @@ def run_job(build, top, args, out, cells, macros):
     env = dict(os.environ, TMPDIR="/tmp", THR_TOP=top, THR_OUT=str(job),
                THR_FILELIST=str(out / f"{build}.f"), THR_CELL_LIBS=" ".join(cells),
                THR_MACRO_LIBS=" ".join(macros))
+    if f"{build}:{top.removeprefix('thr_')}" in args.abc_fast.split():
+        env["THR_ABC_FAST"] = "1"
     print(f"synth: {build} {top} yosys", flush=True)
     error = run_tool(["yosys", "-q", "-l", str(job / "yosys.log"), "-c", "syn/synth.tcl"], env,
                      job / "yosys.out", args.timeout)

@@ -54,7 +54,14 @@ set constr [open $out/abc.constr w]
 puts $constr "set_driving_cell BUFx2_ASAP7_75t_R"
 puts $constr "set_load 3.898"
 close $constr
-yosys abc -D $period_ps -constr $out/abc.constr {*}$lib_args {*}$dont_use_args
+# Map the largest units without ABC's fraiging, sequential sweep and choice passes,
+# because the default script does not finish within the run's time limit on half a
+# million generic cells
+set abc_args [list -D $period_ps -constr $out/abc.constr {*}$lib_args {*}$dont_use_args]
+if {[info exists ::env(THR_ABC_FAST)]} {
+  lappend abc_args -script "+strash;&get,-n;&nf,{D};&put;buffer;upsize,{D};dnsize,{D};stime,-p"
+}
+yosys abc {*}$abc_args
 
 # Tie constants and name the flops after their outputs
 yosys hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L
