@@ -23,6 +23,7 @@ module thr_verifier_queue_check #(
   logic [  WIDTH-1:0] pop_seq_r;
   logic [  WIDTH-1:0] held;
   logic [        1:0] wait_r;
+  logic               refill_r;
 
   // Offer sequence numbers and keep an offer up until it is taken
   assign push_valid = i_push || pending_r;
@@ -73,9 +74,21 @@ module thr_verifier_queue_check #(
     end
   end
 
+  // Remember a pop that leaves a word pushed before it
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      refill_r <= 1'b0;
+    end else begin
+      refill_r <= pop_valid && i_pop_ready && 32'(held) >= 2;
+    end
+  end
+
   // The head is always the oldest word not yet taken, so no word is lost,
-  // duplicated or reordered. The queue holds exactly the words not taken and
-  // offers the oldest within two cycles, the read latency of its RAM.
+  // duplicated or reordered. The queue holds exactly the words not taken. It
+  // offers a word pushed into an empty queue two cycles later, the read
+  // latency of its RAM, so no held word goes unoffered two cycles in a row,
+  // and it offers the next word in the cycle after a pop when that word was
+  // pushed before the pop.
   // verilog_format: off
 `ifdef FORMAL
   logic checking;
@@ -90,7 +103,8 @@ module thr_verifier_queue_check #(
 
   a_head_in_order : assert property (@(posedge i_clk) !checking || !pop_valid || pop_data == pop_seq_r);
   a_held_counted : assert property (@(posedge i_clk) !checking || (32'(held) == 32'(count) && 32'(count) <= DEPTH));
-  a_offered_while_held : assert property (@(posedge i_clk) !checking || ((!pop_valid || held != '0) && wait_r <= 2'd2));
+  a_offered_while_held : assert property (@(posedge i_clk) !checking || ((!pop_valid || held != '0) && wait_r <= 2'd1));
+  a_refilled : assert property (@(posedge i_clk) !checking || !refill_r || pop_valid);
   a_room_while_short : assert property (@(posedge i_clk) !checking || push_ready == (32'(held) != DEPTH));
 `else
   a_head_in_order :
@@ -103,7 +117,11 @@ module thr_verifier_queue_check #(
 
   a_offered_while_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (!pop_valid || held != '0) && wait_r <= 2'd2);
+    (!pop_valid || held != '0) && wait_r <= 2'd1);
+
+  a_refilled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    refill_r |-> pop_valid);
 
   a_room_while_short :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
