@@ -25,7 +25,7 @@ def parse_args():
     parser.add_argument("--whole", default="", help="builds also run with thr_top as the top")
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--timeout", type=int, default=5400, help="seconds per tool run")
-    parser.add_argument("--abc-fast", default="", help="build:unit pairs mapped with ABC's fast script")
+    parser.add_argument("--abc-fast", default="", help="build:unit pairs mapped with the shorter ABC script")
     return parser.parse_args()
 
 

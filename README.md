@@ -102,9 +102,11 @@ Verilator tests. `doc/verification.rst` lists the tasks and their depths.
 ## Measured results
 
 Top-level figures come from `make test-top` at seed 1, both builds. The large build's
-figures for full tables, the one-byte short table and missing contexts come from the
-run made before this release, on an RTL that still had a register at the verifier's
-candidate input (one cycle more for every candidate and end marker).
+figures for full tables, the one-byte short table and missing contexts come from an
+earlier run on an RTL that still had a register at the verifier's candidate input (one
+cycle more for every candidate and end marker). The other figures were measured before
+this release's change to the verifier's candidate queue, which offers every word in the
+same cycle as before (its formal proof bounds the wait), and were not measured again.
 
 | Figure | Large | Small | Target |
 | --- | --- | --- | --- |
@@ -141,37 +143,47 @@ The stage-by-stage latency of a 64-byte frame is in the Performance section of
 ## Synthesis
 
 `make synth` runs Yosys with the ASAP7 cells and RAM macros and OpenSTA at 425 MHz at
-the slow corner, unit by unit, with the constraints in `syn/thr_top.sdc`. The RAM
-wrappers pick the macro shape by total macro area, counting the placement halo, and
-then by count. The figures below are from `make synth` runs of single units on the RTL
-of this release, except the small matcher's, which is from its RTL before the last
-change to the candidate builder (its run on this release did not finish). No whole
-build was run.
+the slow corner, unit by unit and for the whole small build, with the constraints in
+`syn/thr_top.sdc`. The RAM wrappers pick the macro shape by total macro area, counting
+the placement halo, and then by count. ABC maps the large matcher, the large correlator
+and the whole builds with a shorter script (`SYNTH_ABC_FAST`), without its fraiging,
+sequential sweep and choice passes, because the default script had not finished the
+large correlator after 5,400 s. On the small control unit the shorter script gives
+18,615 cells and +1,193 ps against 14,252 cells and +1,107 ps. The figures below are
+from `make synth` runs of single units. The matcher and correlator figures are from the
+RTL of this release without its verifier change, which touches neither unit. The verifier
+figures are from this release.
 
-| Build | Unit | Cells | Macros | Worst setup slack |
-| --- | --- | ---: | --- | ---: |
-| large | parser | 47,235 | 7 fakeregfile_32x46 | +530 ps |
-| large | classifier | 348,557 | 7 fakeram7_128x64, 2 fakeram7_64x21, 4 fakeregfile_64x64 | +1,130 ps |
-| large | flow | 175,277 | 64 fakeregfile_128x64, 8 fakeregfile_64x64 | +133 ps |
-| large | matcher | not finished | | |
-| large | verifier | 259,437 | 240 fakeram7_128x64, 80 fakeram7_256x256, 168 fakeram7_256x32, 37 fakeregfile_64x64 | -116 ps |
-| large | correlator | not finished | | |
-| large | egress | 9,994 | 44 fakeregfile_128x64 | +731 ps |
-| large | control | 14,325 | none | +1,117 ps |
-| small | parser | 40,582 | 4 fakeregfile_32x46 | +666 ps |
-| small | classifier | 91,853 | 1 fakeram7_128x64, 9 fakeram7_64x21 | +1,183 ps |
-| small | flow | 74,557 | 16 fakeregfile_128x64, 8 fakeregfile_64x64 | +195 ps |
-| small | matcher | 706,901 | 768 fakeram7_64x21 | -111 ps |
-| small | verifier | 163,859 | 110 fakeram7_128x64, 60 fakeram7_64x21, 19 fakeregfile_64x64 | +634 ps |
-| small | correlator | 251,869 | 196 fakeregfile_128x64, 64 fakeregfile_64x64, 5 fakeregfile_32x46 | +329 ps |
-| small | egress | 6,118 | 28 fakeregfile_128x64 | +794 ps |
-| small | control | 14,252 | none | +1,107 ps |
+| Build | Unit | Cells | Macros | Worst setup slack | Worst hold slack |
+| --- | --- | ---: | --- | ---: | ---: |
+| large | parser | 47,235 | 7 fakeregfile_32x46 | +530 ps | |
+| large | classifier | 348,557 | 7 fakeram7_128x64, 2 fakeram7_64x21, 4 fakeregfile_64x64 | +1,130 ps | |
+| large | flow | 175,277 | 64 fakeregfile_128x64, 8 fakeregfile_64x64 | +133 ps | |
+| large | matcher | 1,546,130 | 768 fakeram7_256x32 | +50.5 ps | +75.4 ps |
+| large | verifier | 266,539 | 240 fakeram7_128x64, 80 fakeram7_256x256, 168 fakeram7_256x32, 37 fakeregfile_64x64 | +107.1 ps | +47.3 ps |
+| large | correlator | 778,979 | 1,268 fakeregfile_128x64, 10 fakeregfile_32x46 | +160.7 ps | +47.8 ps |
+| large | egress | 9,994 | 44 fakeregfile_128x64 | +731 ps | |
+| large | control | 14,325 | none | +1,117 ps | |
+| small | parser | 40,582 | 4 fakeregfile_32x46 | +666 ps | |
+| small | classifier | 91,853 | 1 fakeram7_128x64, 9 fakeram7_64x21 | +1,183 ps | |
+| small | flow | 74,557 | 16 fakeregfile_128x64, 8 fakeregfile_64x64 | +195 ps | |
+| small | matcher | 708,437 | 768 fakeram7_64x21 | +290.9 ps | +75.4 ps |
+| small | verifier | 167,458 | 110 fakeram7_128x64, 60 fakeram7_64x21, 19 fakeregfile_64x64 | +923.4 ps | +47.3 ps |
+| small | correlator | 251,869 | 196 fakeregfile_128x64, 64 fakeregfile_64x64, 5 fakeregfile_32x46 | +329 ps | |
+| small | egress | 6,118 | 28 fakeregfile_128x64 | +794 ps | |
+| small | control | 14,252 | none | +1,107 ps | |
+| small | whole build | 1,524,382 | 111 fakeram7_128x64, 837 fakeram7_64x21, 246 fakeregfile_128x64, 91 fakeregfile_64x64, 9 fakeregfile_32x46 | -539.6 ps | +37.0 ps |
 
-The large verifier's only failing path runs from the candidate input valid through one
-unbuffered gate to the write enables of the candidate queue's macros. A register at the
-queue input gave +458 ps, but it delayed the end marker and so the 64-byte latency by a
-cycle, and it was taken out again. The large matcher and correlator did not finish: Yosys had not finished mapping the large correlator's 576,000 generic cells
-with ABC after 5,400 s, and the large matcher was stopped in the same step.
+Every unit of both builds meets 425 MHz, and the whole small build does not. A blank hold
+figure was not copied from its run. The whole small build's worst path runs from the
+verifier's candidate queue RAM through a ripple-carry adder of 60 stages in a lane's hash
+to its partial-sum register. The shorter ABC script keeps the adders' ripple structure,
+which the default script rebuilds, and the small verifier meets with +923.4 ps when
+mapped on its own with the default script. The large verifier's queue now writes its macros from registered enable, address and
+data a cycle after the push and forwards a word that its own read meets, so the input
+valid no longer fans out to the macros' write enables (-116.4 ps before) and no word
+leaves later than before. The whole large build, about twice the cells of the small one,
+has not been run.
 
 ## Layout
 
@@ -221,20 +233,17 @@ Detailed routing took 42 minutes and 8 GB of memory.
 - The classifier takes a header every two cycles, the same rate as the flow context
   manager. After a stall that leaves N header records queued in the parser,
   back-to-back 64-byte frames keep their class vectors 2N cycles late.
-- 425 MHz is not met everywhere. The small matcher misses by 111 ps in its candidate
-  builder after two restructurings (-420, -294 and -111 ps), on the path from the queue
-  count through the packet-end search and the length select to the skid buffer. A third
-  change, in this release, keeps the distance to the packet end in a register and picks
-  the length in two levels, and has not been synthesized to the end.
-  Its table-request fan-out (-6,498 ps before) now meets timing. The large verifier
-  misses by 116 ps on the fan-out of its candidate input valid to the write enables of
-  the queue's macros. The large matcher and correlator did not finish synthesis, and no
-  whole build was run.
-- `make pnr` has been run only on the small control unit. The other units, the gate-level
-  checks and release 1.0 wait for timing.
+- The whole small build misses 425 MHz by 539.6 ps (`make synth`, setup TNS -545 ns),
+  on ripple-carry adders whose structure ABC's shorter script keeps (see Synthesis). The
+  whole large build has not been synthesized. The large matcher and correlator, mapped
+  with the same shorter script, meet timing.
+- `make pnr` has been run only on the small control unit. Now that every unit meets
+  timing in `make synth`, the other units wait for their layout runs, and release 1.0
+  waits for them.
 - `make coverage` has not been run to its end. The instrumented top-level builds take
-  over 30 minutes each on a shared machine. A partial run of the unit testbenches gave
-  86.4% of lines and 89.8% of branches. The control testbench now hits
+  over 30 minutes each on a shared machine, and a run started in this release was
+  stopped after three unit testbenches to free memory for synthesis. A partial run of
+  the unit testbenches gave 86.4% of lines and 89.8% of branches. The control testbench now hits
   `c_counter_snapshot_carry`. The top-level test `verdict_fifo_full` is written for
   `c_verdict_fifo_full`, but its hit is not yet confirmed by an instrumented run.
 - The egress progress proof is bounded (depth 18). The other proofs are unbounded.
@@ -243,10 +252,11 @@ Detailed routing took 42 minutes and 8 GB of memory.
   of the matcher did not finish, and only in the small build. m022 is killed by the
   large build's matcher test, although its script proves it equivalent in the small
   build, so equivalence in one build says nothing of the other.
-- `make soak` has been run only in part: seed 11 on the large build passed (50,000
-  frames, 3,603 rules fired, 25 swaps, 273 context errors, 3,190 s on a shared
-  machine), before the parser's end-record change. Seeds 23, 37 and 41 and the small
-  build were not run. CI runs `random_long`, 2,000 frames per build.
+- `make soak` ran seeds 23 and 37 on both builds on the RTL before this release's verifier
+  change, and both passed (50,000 frames each, 3,069 to 3,538 rules fired, 25 swaps and
+  215 to 260 context errors a run, about 80 minutes a run on a shared machine). Seed 11
+  passed on the large build before the parser's end-record change. Seed 41 and seed 11 on
+  the small build were not run. CI runs `random_long`, 2,000 frames per build.
 - The top-level random run injects context read errors only on the first segment of a
   context never used before. The other read and write error cases are directed, in
   `context_errors`. The context image check does not compare the tail hit vector or
@@ -258,8 +268,8 @@ Detailed routing took 42 minutes and 8 GB of memory.
 - Yosys's check pass does not finish on the flattened design in CI time, so `elab`
   checks each module on its own. Combinational loops that cross module boundaries are
   left to Verilator's lint.
-- CI took 42 minutes of checks on this 8-core machine in the run made before this
-  release, against the aim of half an hour. The mutants (41 minutes) and the top-level
-  tests (42 minutes, most of it building both top levels beside the mutants) are the
-  long parts. The top-level tests run in two shards per build, four processes side by
-  side, and their runs took at most 8 minutes.
+- The last CI run took 2,298 s (38 minutes), against the aim of half an hour. In a
+  rehearsal on this 8-core machine the mutants took 41 minutes and the top-level tests
+  42 minutes, most of it building both top levels beside the mutants. The top-level
+  tests run in two shards per build, four processes side by side, and their runs took
+  at most 8 minutes.
