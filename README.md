@@ -101,12 +101,13 @@ Verilator tests. `doc/verification.rst` lists the tasks and their depths.
 
 ## Measured results
 
-Top-level figures come from `make test-top` at seed 1, both builds. The large build's
-figures for full tables, the one-byte short table and missing contexts come from an
-earlier run on an RTL that still had a register at the verifier's candidate input (one
-cycle more for every candidate and end marker). The other figures were measured before
-this release's change to the verifier's candidate queue, which offers every word in the
-same cycle as before (its formal proof bounds the wait), and were not measured again.
+Top-level figures come from `make test-top` at seed 1, both builds. The 64-byte latency
+and the full-table figures were measured on the RTL of this release. The large build's
+figures for the one-byte short table and missing contexts come from an earlier run on an
+RTL that still had a register at the verifier's candidate input (one cycle more for every
+candidate and end marker), and the other figures from the run before this release's
+change to the verifier's candidate queue. That change offers every word in the same cycle
+as before, which a SymbiYosys comparison with the previous queue shows at depths up to 16.
 
 | Figure | Large | Small | Target |
 | --- | --- | --- | --- |
@@ -114,7 +115,7 @@ same cycle as before (its formal proof bounds the wait), and were not measured a
 | Ingress stall cycles, one 9,000-byte frame then 200 64-byte frames (`jumbo_then_small`) | 0 | 0 | 0 |
 | 64-byte frame, first ingress beat to last egress beat (`latency_64`) | 44 cycles | 48 cycles | 48 |
 | Full tables, 512 (128) flows, 64, 512, 1,514, 9,000-byte and random frames (`perf_full_tables`) | 1.000 beats per cycle | 1.000 | 1 |
-| Full tables, 128 and 256-byte frames (`perf_full_tables`) | 0.899, 0.951 | 1.000, 1.000 | 1 |
+| Full tables, 128 and 256-byte frames (`perf_full_tables`) | 0.891, 0.944 | 1.000, 1.000 | 1 |
 | One-byte short table, 64, 128, 256, 512-byte frames (`perf_short_bytes`) | 0.829, 0.496, 0.490, 0.608 | 1.000 each | 1 |
 | One-byte short table, 1,514, 9,000-byte and random frames (`perf_short_bytes`) | 1.000 | 1.000 | 1 |
 | Every context missing at 100-cycle latency, 256-byte and random 256 to 9,000-byte frames (`perf_context_miss`) | 0.901, 1.000 | 1.000, 1.000 | 1 |
@@ -202,8 +203,8 @@ Detailed routing took 42 minutes and 8 GB of memory.
 
 ## Known issues
 
-- With full tables the large build stalls ingress on 128 and 256-byte frames (0.899
-  and 0.951 beats per cycle in `perf_full_tables`). The first cause, an eight-packet
+- With full tables the large build stalls ingress on 128 and 256-byte frames (0.891
+  and 0.944 beats per cycle in `perf_full_tables`). The first cause, an eight-packet
   limit on end records in the parser, is removed: the parser now holds an end record
   for every packet in flight. What remains is the matcher, which takes about 4.5 cycles
   for a 4-beat packet and 8.7 for an 8-beat one, because its short-event stream
