@@ -262,6 +262,14 @@ Detailed routing took 42 minutes and 8 GB of memory.
   context never used before. The other read and write error cases are directed, in
   `context_errors`. The context image check does not compare the tail hit vector or
   tail bytes beyond the valid length.
+- A stricter context image check, not yet in the tests, finds that a zero-length
+  in-order segment without FIN, arriving after a swap, leaves the context with the tail
+  hit vector stamped with the new generation, where the sequence table says that nothing
+  changes (the old generation is expected). It shows in `random_long` at seed 1 in the
+  small build and at seed 3 in the large one. Whether the design or the specification is
+  to change is not yet decided. At seeds 2 and 3, the large build's `perf_full_tables`
+  and `perf_context_miss` reach their targets, so their listed misses hold at seed 1,
+  the seed CI runs.
 - The carry of a counter into its high word is tested only in the control testbench,
   because reaching 2^32 events at the top level takes too long.
 - The pipeline Murphi model runs at a reduced size. `doc/flow_protocol.rst` lists what
