@@ -206,10 +206,14 @@ Detailed routing took 42 minutes and 8 GB of memory.
 - With full tables the large build stalls ingress on 128 and 256-byte frames (0.891
   and 0.944 beats per cycle in `perf_full_tables`). The first cause, an eight-packet
   limit on end records in the parser, is removed: the parser now holds an end record
-  for every packet in flight. What remains is the matcher, which takes about 4.5 cycles
-  for a 4-beat packet and 8.7 for an 8-beat one, because its short-event stream
-  carries four events a transfer and gives each packet's end marker a transfer of its
-  own.
+  for every packet in flight. What remains is the matcher's short-event stream, which
+  runs every cycle while its 8-entry queue holds the matcher. A transfer takes at most
+  one event from each group of short entries (entry index mod 4) and the end marker takes
+  a transfer of its own, so a 128-byte packet needs 4.72 transfers on average for 4
+  beats. In a trial outside this release, a matcher that packs any four pending events
+  into a transfer and puts the end marker on the last one ran `perf_full_tables` and
+  `perf_context_miss` at 1.000 with a 64-byte latency of 44 cycles, in the large build.
+  Its timing has not been checked.
 - With the short table of 64 one-byte strings the large build runs at 0.829, 0.496,
   0.490 and 0.608 beats per cycle on 64, 128, 256 and 512-byte frames
   (`perf_short_bytes`), for the same reason. A stream of eight events a transfer would
@@ -217,8 +221,9 @@ Detailed routing took 42 minutes and 8 GB of memory.
   outside this release put at 2.49, 5.75 and 9.43 cycles for 2, 4 and 8 beats.
 - With every context missing at 100-cycle latency, the large build runs at 0.901 beats
   per cycle on 256-byte frames (`perf_context_miss`). The parser's end-record limit
-  accounted for most of the stall (0.526 before). The unit behind the rest is not yet
-  confirmed. The small build meets the target.
+  accounted for most of the stall (0.526 before). The rest is the matcher's short-event
+  stream, as above (9.15 transfers per 8-beat packet). The flow manager never waited on
+  a context fill in that run. The small build meets the target.
 - When every offset hits and the hit windows lead into prefix groups that span a chain,
   each candidate walks the whole chain: 0.44% (large) and 0.45% (small) of line rate with
   eight-bucket chains of 40 strings (`perf_all_hits_chain`). A class-2 group of 32 strings takes
