@@ -87,7 +87,9 @@ classifies the packet against the key, valid bit and next sequence number of
 the entry, using the first matching row of the sequence table in the
 specification, including the row for an empty segment before next (a TCP
 keep-alive or a repeated FIN), which carries no tail, does not advance and
-sets no flag.
+sets no flag. An in-order segment without payload or FIN (a pure ACK) carries
+its tail but does not advance, so it leaves the context as it found it, the
+tail hit vector and its generation included.
 
 A packet commits at its end record. It writes key, valid and next sequence
 number only if its row advances and the end record shows no MAC error or
@@ -185,7 +187,10 @@ and a tail is the number of the packet that wrote it.
 Sequence numbers are taken modulo 2, so the rows for a gap, an overlap and an
 empty segment before next cannot be reached. For the pipeline they act as the
 new-flow and retransmission rows do, since only whether a row advances and
-whether it carries reaches the later stages.
+whether it carries reaches the later stages. A pure ACK cannot be reached
+either, because every payload is one byte. It carries and writes nothing, which
+the later stages cannot tell from a carried packet with a MAC error, and the
+model covers that case.
 
 Results
 -------
@@ -295,4 +300,5 @@ model returning reads out of order:
 * Flow F, flow G, flow F back to back with 64-byte segments, where the
   release of F's first packet lands in the cycle F's second packet restores.
 * A carried segment after a MAC-error segment and after a truncated segment
-  of the same flow, and after a keep-alive and a repeated FIN.
+  of the same flow, after a keep-alive and a repeated FIN, and after pure
+  ACKs.

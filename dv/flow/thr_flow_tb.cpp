@@ -623,8 +623,12 @@ class Bench {
       uint32_t next = uint32_t(before[40]) | uint32_t(before[41]) << 8 | uint32_t(before[42]) << 16 |
                       uint32_t(before[43]) << 24;
       bool rst = header.tcp_flags & 0x04;
-      if (packet.context_error || packet.new_flow || packet.carry || packet.gap) {
+      bool fin = header.tcp_flags & 0x01;
+      if (packet.context_error || packet.new_flow || packet.gap) {
         packet.advance = true;
+      } else if (packet.carry) {
+        // The model leaves its context alone for an in-order segment without payload or FIN
+        packet.advance = header.payload_len > 0 || fin;
       } else if (packet.retransmission) {
         uint32_t end_diff = header.seq + header.payload_len - next;
         packet.advance = !(end_diff == 0 || end_diff >= 0x80000000u);

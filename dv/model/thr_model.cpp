@@ -2,6 +2,8 @@
 #include "thr_model.h"
 
 #include <algorithm>
+#include <iterator>
+#include <set>
 
 namespace thr {
 
@@ -448,6 +450,7 @@ namespace {
 constexpr int kCtxFlags = 37;
 constexpr int kCtxNext = 40;
 constexpr int kCtxVectorGen = 44;
+constexpr int kCtxVector = 48;
 constexpr int kCtxTailLen = 56;
 constexpr int kCtxTail = 64;
 constexpr int kTailBytes = 63;
@@ -511,6 +514,17 @@ struct BankStrings {
   std::array<std::vector<uint32_t>, 256> by_first_byte;
 };
 
+// Bloom tables and H3 seeds of one generation, as its bank held them while it was in force
+struct GenerationTables {
+  std::vector<uint32_t> seeds;
+  std::array<std::vector<uint32_t>, 12> bloom;  // class * 4 + hash
+};
+
+// Tail hit vector bits: class, window and first bit of each class
+constexpr int kVectorBits = 58;
+constexpr int kVectorFirstBit[3] = {0, 3, 10};
+constexpr int kVectorStartOffset[3] = {6, 17, 73};  // window start = bit - offset
+
 }  // namespace
 
 struct Model::State {
@@ -524,6 +538,7 @@ struct Model::State {
   uint16_t pkt_num = 0;
   std::map<uint32_t, ContextImage> contexts;
   std::vector<uint32_t> seeds;  // H3 rows of the bank being derived
+  std::map<uint32_t, GenerationTables> generations;
 
   explicit State(const Build& b) : build(b), banks{TableBank(b), TableBank(b)} {}
 
@@ -537,6 +552,7 @@ struct Model::State {
                                                     const std::vector<uint8_t>& payload);
   std::vector<uint32_t> fire(int bank_index, const std::vector<bool>& classes,
                              const std::vector<std::pair<uint32_t, uint32_t>>& events) const;
+  void keep_generation();
 };
 
 // H3 hash of one window
@@ -551,7 +567,48 @@ uint32_t h3_hash(const std::vector<uint32_t>& seeds, int cls, int hash, const ui
   return value;
 }
 
+// Tail hit vector of an image's tail under one generation's tables
+uint64_t vector_of(const GenerationTables& tables, const ContextImage& image) {
+  const int tail_len = std::min<int>(image[kCtxTailLen], kTailBytes);
+  uint64_t vector = 0;
+  for (int bit = 0; bit < kVectorBits; ++bit) {
+    int cls = bit < kVectorFirstBit[1] ? 0 : bit < kVectorFirstBit[2] ? 1 : 2;
+    int start = bit - kVectorStartOffset[cls];
+    if (start < -tail_len) continue;
+
+    // Position p of the stream sits at byte 127 + p
+    const uint8_t* window = image.data() + kCtxTail + kTailBytes + start;
+    bool hit = true;
+    for (int hash = 0; hash < 4 && hit; ++hash) {
+      uint32_t value = h3_hash(tables.seeds, cls, hash, window);
+      const std::vector<uint32_t>& words = tables.bloom[4 * cls + hash];
+      hit = value / 32 < words.size() && ((words[value / 32] >> (value % 32)) & 1);
+    }
+    if (hit) vector |= uint64_t(1) << bit;
+  }
+  return vector;
+}
+
 }  // namespace
+
+// Capture the tables of the generation now in force, and drop those no context carries
+void Model::State::keep_generation() {
+  const TableBank& bank = banks[gen & 1];
+  GenerationTables& tables = generations[gen];
+  tables.seeds.assign(4 * 224, 0);
+  for (uint32_t row = 0; row < tables.seeds.size(); ++row) tables.seeds[row] = bank.read(kTableH3Seed, row)[0];
+  for (int table = 0; table < 12; ++table) {
+    tables.bloom[table].assign(size_t(build.bloom_words()), 0);
+    for (uint32_t word = 0; word < tables.bloom[table].size(); ++word)
+      tables.bloom[table][word] = bank.read(uint8_t(kTableBloomBase + table), word)[0];
+  }
+
+  std::set<uint32_t> carried{gen};
+  for (const auto& [index, image] : contexts) carried.insert(get_le32(image, kCtxVectorGen));
+  for (auto it = generations.begin(); it != generations.end();) {
+    it = carried.count(it->first) ? std::next(it) : generations.erase(it);
+  }
+}
 
 bool Model::State::bloom_hit(const TableBank& bank, int cls, const uint8_t* window) const {
   for (int hash = 0; hash < 4; ++hash) {
@@ -751,6 +808,7 @@ bool Model::table_index_valid(uint8_t table, uint32_t index) const {
 void Model::swap() {
   state_->gen += 1;
   state_->gen_valid = true;
+  state_->keep_generation();
 }
 
 uint32_t Model::gen_number() const { return state_->gen; }
@@ -763,6 +821,7 @@ void Model::reset() {
   state_->gen = 0;
   state_->gen_valid = false;
   state_->pkt_num = 0;
+  state_->generations.clear();
 }
 
 void Model::clear_contexts() { state_->contexts.clear(); }
@@ -773,6 +832,16 @@ std::array<uint8_t, 128> Model::context_bytes(uint32_t index) const {
   auto found = state_->contexts.find(index);
   if (found == state_->contexts.end()) return ContextImage{};
   return found->second;
+}
+
+bool Model::tail_vector(const std::array<uint8_t, 128>& image, uint32_t generation, uint64_t& vector) const {
+  // A tail shorter than the class 0 window has no bit to set under any tables
+  vector = 0;
+  if (image[kCtxTailLen] < kBloomWindow[0]) return true;
+  auto found = state_->generations.find(generation);
+  if (found == state_->generations.end()) return false;
+  vector = vector_of(found->second, image);
+  return true;
 }
 
 PacketResult Model::process(const std::vector<uint8_t>& frame, bool mac_error,
@@ -827,8 +896,9 @@ PacketResult Model::process(const std::vector<uint8_t>& frame, bool mac_error,
     } else if (rst) {
       action = Action::kInvalidate;
     } else if (seq == next) {
+      // An empty in-order segment without FIN leaves the context as it was, vector generation included
       result.carried = true;
-      action = Action::kContinue;
+      action = length > 0 || fin ? Action::kContinue : Action::kNone;
     } else if (serial_ahead(seq, next)) {
       verdict.gap = true;
       action = Action::kCreate;
@@ -859,6 +929,12 @@ PacketResult Model::process(const std::vector<uint8_t>& frame, bool mac_error,
                              last_bytes(stream, kTailBytes));
       } else {
         image[kCtxFlags] &= uint8_t(~1u);
+      }
+
+      // Compute the vector under the packet's own tables whenever the stamp is written
+      if (action != Action::kInvalidate) {
+        uint64_t vector = vector_of(s.generations.at(s.gen), image);
+        for (int byte = 0; byte < 8; ++byte) image[kCtxVector + byte] = uint8_t(vector >> (8 * byte));
       }
       s.contexts[index] = image;
     }

@@ -124,6 +124,11 @@ class Model {
   // Context image as the memory would hold it after every commit so far
   std::array<uint8_t, 128> context_bytes(uint32_t index) const;
 
+  // Tail hit vector of an image's tail under the tables of one generation. The model keeps a
+  // generation's Bloom tables and H3 seeds while a context carries its number, and answers false
+  // when a tail of four bytes or more names any other generation.
+  bool tail_vector(const std::array<uint8_t, 128>& image, uint32_t generation, uint64_t& vector) const;
+
   // Clear the context region, as software does before it sets FLOW_EN
   void clear_contexts();
 

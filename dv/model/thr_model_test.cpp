@@ -1,4 +1,5 @@
 // Model self-test
+#include <algorithm>
 #include <cstdio>
 #include <cstring>
 #include <random>
@@ -747,6 +748,123 @@ void test_flow_wrap_and_syn() {
   CHECK(!first.uses_context && first.verdict.fragment && first.rules.size() == 1);
 }
 
+void test_vector_generation() {
+  begin("generation of the tail hit vector");
+  FlowModel flow;
+  auto generation = [&](uint32_t index) {
+    auto image = flow.model.context_bytes(index);
+    return uint32_t(image[44]) | uint32_t(image[45]) << 8 | uint32_t(image[46]) << 16 |
+           uint32_t(image[47]) << 24;
+  };
+  flow.send(500, "", 0x02);                        // next 501
+  auto data = flow.send(501, "abcdef");            // next 507
+  CHECK(generation(data.context_index) == 1);
+
+  // Row 4 at length 0 without FIN changes nothing, so the vector keeps generation 1
+  flow.model.swap();
+  auto before = flow.model.context_bytes(data.context_index);
+  auto empty = flow.send(507, "");
+  CHECK(empty.carried && empty.tail_len == 6 && empty.gen == 2);
+  CHECK(flow.model.context_bytes(empty.context_index) == before);
+
+  // A FIN alone advances next by one and commits under generation 2
+  auto fin = flow.send(507, "", 0x11);
+  auto image = flow.model.context_bytes(fin.context_index);
+  CHECK(fin.carried && image[40] == (508 & 0xFF) && image[41] == (508 >> 8) && image[56] == 6);
+  CHECK(generation(fin.context_index) == 2);
+
+  // RST keeps every field but the valid bit, then a new flow takes generation 3
+  auto reset = flow.send(508, "", 0x14);
+  CHECK((flow.model.context_bytes(reset.context_index)[37] & 1) == 0);
+  CHECK(generation(reset.context_index) == 2 && flow.model.context_bytes(reset.context_index)[56] == 6);
+  flow.model.swap();
+  auto reopen = flow.send(508, "xy");
+  CHECK(reopen.verdict.new_flow && generation(reopen.context_index) == 3);
+}
+
+void test_vector_bits() {
+  begin("tail hit vector bits");
+  FlowModel flow;
+  auto vector_in = [](const std::array<uint8_t, 128>& image) {
+    uint64_t vector = 0;
+    for (int byte = 0; byte < 8; ++byte) vector |= uint64_t(image[48 + byte]) << (8 * byte);
+    return vector;
+  };
+  auto stamp_in = [](const std::array<uint8_t, 128>& image) {
+    return uint32_t(image[44]) | uint32_t(image[45]) << 8 | uint32_t(image[46]) << 16 |
+           uint32_t(image[47]) << 24;
+  };
+  auto zero_below_tail = [](const std::array<uint8_t, 128>& image) {
+    for (int byte = 64; byte < 127 - image[56]; ++byte) {
+      if (image[byte]) return false;
+    }
+    return image[127] == 0;
+  };
+
+  // Generation 1 opens classes 0 and 1 to every window and closes class 2
+  flow.send(500, "", 0x02);
+  std::string payload(40, 'B');
+  payload[0] = payload[10] = payload[24] = payload[30] = 'A';
+  auto data = flow.send(501, payload);
+  auto image = flow.model.context_bytes(data.context_index);
+  uint64_t vector = 0;
+  // Class 0 starts -6 to -4 and class 1 starts -14 to -8 all lie in the 40-byte tail
+  CHECK(image[56] == 40 && stamp_in(image) == 1 && vector_in(image) == 0x3FFu);
+  CHECK(flow.model.tail_vector(image, 1, vector) && vector == 0x3FFu);
+  CHECK(zero_below_tail(image) && image[87] == 'A' && image[126] == 'B');
+
+  // A 5-byte tail leaves out the class 0 window at -6, whatever the tables hold
+  FrameSpec other = tcp(900, "vwxyz", 0x02);
+  other.src_port = 2000;
+  auto short_tail = flow.model.process(make_frame(other), false);
+  auto short_image = flow.model.context_bytes(short_tail.context_index);
+  CHECK(short_tail.context_index != data.context_index && short_image[56] == 5);
+  CHECK(vector_in(short_image) == 0x6u && zero_below_tail(short_image));
+
+  // Generation 2 closes classes 0 and 1, and its class 2 hash 0 is 1 for a window whose
+  // first byte is odd, so a class 2 window hits when it starts on an 'A'
+  flow.model.table_write(kTableH3Seed, 96, words({1}));
+  flow.model.table_write(kTableBloomBase + 8, 0, words({2}));
+  for (int hash = 1; hash < 4; ++hash) flow.model.table_write(uint8_t(kTableBloomBase + 8 + hash), 0, words({1}));
+  flow.model.swap();
+
+  // Starts -40, -30 and -16 are bits 33, 43 and 57; bits 10 to 32 start before the tail
+  const uint64_t second = (uint64_t(1) << 33) | (uint64_t(1) << 43) | (uint64_t(1) << 57);
+  CHECK(flow.model.tail_vector(image, 2, vector) && vector == second);
+  CHECK(flow.model.tail_vector(image, 1, vector) && vector == 0x3FFu);
+
+  // A pure ACK keeps stamp 1 and its bits, a FIN alone computes them again under generation 2
+  flow.send(541, "");
+  CHECK(flow.model.context_bytes(data.context_index) == image);
+  flow.send(541, "", 0x11);
+  auto fin_image = flow.model.context_bytes(data.context_index);
+  CHECK(stamp_in(fin_image) == 2 && vector_in(fin_image) == second && fin_image[56] == 40);
+  CHECK(std::equal(fin_image.begin() + 56, fin_image.end(), image.begin() + 56));
+
+  // RST keeps the stamp and bits of generation 2
+  flow.send(542, "", 0x14);
+  auto reset_image = flow.model.context_bytes(data.context_index);
+  CHECK((reset_image[37] & 1) == 0 && stamp_in(reset_image) == 2 && vector_in(reset_image) == second);
+
+  // Tables of a generation are dropped at the first swap after no context carries its number
+  other.seq = 950;
+  other.payload.clear();
+  flow.model.process(make_frame(other), false);
+  flow.model.swap();
+  CHECK(flow.model.tail_vector(image, 2, vector) && !flow.model.tail_vector(image, 1, vector));
+  CHECK(flow.model.tail_vector(image, 3, vector) && vector == 0x3FFu);
+
+  // A 3-byte tail is too short for any window
+  auto restart = flow.send(542, "xyz", 0x02);
+  auto restart_image = flow.model.context_bytes(restart.context_index);
+  CHECK(restart.verdict.new_flow && stamp_in(restart_image) == 3 && restart_image[56] == 3);
+  CHECK(vector_in(restart_image) == 0 && zero_below_tail(restart_image));
+  other.seq = 960;
+  flow.model.process(make_frame(other), false);
+  flow.model.swap();
+  CHECK(!flow.model.tail_vector(image, 2, vector) && flow.model.tail_vector(image, 3, vector));
+}
+
 void test_chain() {
   begin("bucket chains");
   Model model(Build::large());
@@ -925,6 +1043,8 @@ int main() {
   test_straddle();
   test_flow_rows();
   test_flow_wrap_and_syn();
+  test_vector_generation();
+  test_vector_bits();
   test_chain();
   test_hashes();
   test_random_stream();

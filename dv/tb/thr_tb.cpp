@@ -32,6 +32,14 @@ void set_plusargs(int argc, char** argv) {
   }
 }
 
+uint64_t plusarg_number(const std::string& name, uint64_t fallback) {
+  const std::string prefix = "+" + name + "=";
+  for (const std::string& arg : plusargs()) {
+    if (arg.rfind(prefix, 0) == 0) return std::stoull(arg.substr(prefix.size()));
+  }
+  return fallback;
+}
+
 bool Frame::mac_error() const {
   for (uint8_t error : beat_errors) {
     if (error) return true;
@@ -257,6 +265,11 @@ void Bench::sample() {
   std::vector<std::string> memory_errors;
   memory_.sample(*top_, cycle_, memory_errors);
   for (const std::string& text : memory_errors) error("context memory: " + text);
+  for (const ContextMemory::WriteBack& write : memory_.completed_writes) {
+    uint32_t index = static_cast<uint32_t>(write.index);
+    if (write_back_hook) write_back_hook(index, write.error, !context_busy(index));
+  }
+  memory_.completed_writes.clear();
   sample_registers();
 }
 
@@ -693,6 +706,18 @@ void Bench::set_ctrl(bool inspect, bool flow) {
 }
 
 // Scoreboard
+
+bool Bench::context_busy(uint32_t index) const {
+  const uint32_t mask = (1u << build_.flow_index_w) - 1;
+  for (const Frame& frame : pending_) {
+    thr::HeaderFields header = thr::parse_frame(frame.bytes, false, true).header;
+    if (header.l4_valid && header.tcp && (thr::flow_crc32(header) & mask) == index) return true;
+  }
+  for (const Expected& expected : expected_) {
+    if (expected.result.uses_context && expected.result.context_index == index) return true;
+  }
+  return false;
+}
 
 bool Bench::outstanding() const {
   return !ingress_idle() || !expected_.empty() || records_missing_ > 0 || register_busy();

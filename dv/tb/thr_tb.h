@@ -4,6 +4,7 @@
 #include <array>
 #include <cstdint>
 #include <deque>
+#include <functional>
 #include <map>
 #include <memory>
 #include <random>
@@ -79,12 +80,22 @@ class ContextMemory {
   void sample(Vthr_top& top, uint64_t cycle, std::vector<std::string>& errors);
   std::array<uint8_t, 128> context(uint64_t index) const;
   void fail_next_read(uint64_t index) { failing_reads_.insert(index); }
+  void fail_next_write(uint64_t index) { failing_writes_.insert(index); }
+  bool withdraw_read_failure(uint64_t index) { return failing_reads_.erase(index) > 0; }
+  void withdraw_write_failures() { failing_writes_.clear(); }
   bool idle() const;
 
   uint64_t reads = 0;
   uint64_t writes = 0;
   uint64_t read_errors = 0;
   uint64_t write_errors = 0;
+
+  // Write bursts completed in the last sample
+  struct WriteBack {
+    uint64_t index;
+    bool error;
+  };
+  std::vector<WriteBack> completed_writes;
 
  private:
   struct Read {
@@ -110,6 +121,7 @@ class ContextMemory {
   uint64_t base_ = 0;
   std::map<uint64_t, std::array<uint8_t, 128>> memory_;
   std::set<uint64_t> failing_reads_;
+  std::set<uint64_t> failing_writes_;
   std::vector<Read> reads_;
   int current_read_ = -1;
   bool r_valid_ = false;
@@ -201,6 +213,10 @@ class Bench {
 
   // Indexes whose context read fails, each held until a packet commits to it
   std::set<uint32_t> context_read_errors;
+
+  // Called for every completed write-back, quiet when no packet of its index is queued or inside
+  std::function<void(uint32_t index, bool error, bool quiet)> write_back_hook;
+  bool context_busy(uint32_t index) const;
 
   // Sinks
   Readiness egress_ready;
@@ -313,6 +329,9 @@ class Bench {
 
 // Plusargs for every Verilated context
 void set_plusargs(int argc, char** argv);
+
+// Value of a numeric plusarg +name=value, or fallback when it is absent
+uint64_t plusarg_number(const std::string& name, uint64_t fallback);
 
 // Frame builders
 struct FrameOptions {

@@ -19,7 +19,9 @@ constexpr int kRebuildBytes = 48;
 constexpr int kFlagsByte = 37;
 constexpr int kNextByte = 40;
 constexpr int kVectorGenByte = 44;
+constexpr int kVectorByte = 48;
 constexpr int kTailLengthByte = 56;
+constexpr int kTailFirst = 64;
 constexpr int kTailEnd = 127;
 
 using ContextImage = std::array<uint8_t, 128>;
@@ -252,6 +254,25 @@ std::string bytes_text(const ContextImage& image, int first, int count) {
   return text;
 }
 
+// Vector bits by class and window start
+std::string vector_bits_text(uint64_t bits) {
+  const int first_bit[3] = {0, 3, 10};
+  const int start_offset[3] = {6, 17, 73};
+  std::string text;
+  for (int bit = 0; bit < 64; ++bit) {
+    if (!((bits >> bit) & 1)) continue;
+    if (!text.empty()) text += ", ";
+    if (bit >= 58) {
+      text += "bit " + std::to_string(bit);
+      continue;
+    }
+    int cls = bit < first_bit[1] ? 0 : bit < first_bit[2] ? 1 : 2;
+    text += "bit " + std::to_string(bit) + " (class " + std::to_string(cls) + ", start " +
+            std::to_string(bit - start_offset[cls]) + ")";
+  }
+  return text;
+}
+
 // Fields of one context, as the specification lays it out
 int compare_context(Bench& bench, uint32_t index, const ContextImage& want, const ContextImage& seen) {
   struct Field {
@@ -269,8 +290,10 @@ int compare_context(Bench& bench, uint32_t index, const ContextImage& want, cons
       {"valid and IPv6 bits", kFlagsByte, 1},
       {"bytes 38 and 39", 38, 2},
       {"next sequence number", kNextByte, 4},
+      {"tail hit vector generation", kVectorGenByte, 4},
       {"tail length", kTailLengthByte, 1},
       {"bytes 57 to 63", 57, 7},
+      {"tail bytes beyond the valid length", kTailFirst, kTailBytes - tail_length},
       {"valid tail bytes", kTailEnd - tail_length, tail_length},
       {"byte 127", kTailEnd, 1},
   };
@@ -286,14 +309,23 @@ int compare_context(Bench& bench, uint32_t index, const ContextImage& want, cons
                 bytes_text(want, field.first, field.count));
   }
 
-  // The tail hit vector is the block's own, but its generation cannot be one that never existed
-  uint32_t generation = 0;
-  for (int i = 0; i < 4; ++i) generation |= static_cast<uint32_t>(seen[kVectorGenByte + i]) << (8 * i);
-  if (!all_zero(seen) && generation > bench.model().gen_number()) {
+  // Judge the vector by the generation the block stamped on it, so that bits which do not follow
+  // their own stamp are reported even where the stamp itself is wrong
+  uint32_t stamp = 0;
+  uint64_t vector = 0;
+  for (int i = 0; i < 4; ++i) stamp |= static_cast<uint32_t>(seen[kVectorGenByte + i]) << (8 * i);
+  for (int i = 0; i < 8; ++i) vector |= static_cast<uint64_t>(seen[kVectorByte + i]) << (8 * i);
+  uint64_t expected = 0;
+  if (!bench.model().tail_vector(want, stamp, expected)) {
     ++mismatches;
-    bench.error("context " + std::to_string(index) + ": tail hit vector of generation " +
-                std::to_string(generation) + ", only " + std::to_string(bench.model().gen_number()) +
-                " generations so far");
+    bench.error("context " + std::to_string(index) + ": tail hit vector stamped with generation " +
+                std::to_string(stamp) + ", whose tables no context of the model carries (generation now " +
+                std::to_string(bench.model().gen_number()) + ")");
+  } else if (vector != expected) {
+    ++mismatches;
+    bench.error("context " + std::to_string(index) + ": tail hit vector " + hex(vector) + ", expected " +
+                hex(expected) + " under its stamp, generation " + std::to_string(stamp) + ", tail length " +
+                std::to_string(tail_length) + ", differing " + vector_bits_text(vector ^ expected));
   }
   return mismatches;
 }
@@ -351,14 +383,16 @@ void flush_and_compare(Bench& bench) {
 
   int mismatches = 0;
   size_t valid = 0;
+  int vector_bits = 0;
   for (uint32_t index : touched) {
     ContextImage want = bench.model().context_bytes(index);
     if (want[kFlagsByte] & 1) ++valid;
+    for (int i = 0; i < 8; ++i) vector_bits += __builtin_popcount(want[kVectorByte + i]);
     mismatches += compare_context(bench, index, want, bench.memory().context(index));
   }
   bench.note("context image: " + std::to_string(touched.size()) + " contexts compared (" + std::to_string(valid) +
-             " valid) after " + std::to_string(count) + " flushing flows, " + std::to_string(mismatches) +
-             " fields differ");
+             " valid, " + std::to_string(vector_bits) + " tail hit vector bits set) after " + std::to_string(count) +
+             " flushing flows, " + std::to_string(mismatches) + " fields differ");
 }
 
 // Swap under traffic of one 64-byte frame per flow, cache full of carrying flows
@@ -442,10 +476,24 @@ void swap_tail_positions(Bench& bench) {
   bench.egress_ready = Readiness{85, 1, 20};
   bench.match_ready = Readiness{85, 1, 20};
 
-  // Pass 0 and 1 swap with P0 in flight, in both directions, pass 2 after P0 has left
+  // Leave each string's first window in the tail, at starts -6, -14 and -40 (vector bits 0, 3 and 33)
+  auto windows_in_tail = [&]() {
+    const size_t in_tail[] = {6, 14, 40};
+    for (size_t c = 0; c < flows.size(); ++c) {
+      std::vector<uint8_t> payload = random_bytes(bench.rng(), 100);
+      std::copy(strings[c].begin(), strings[c].begin() + static_cast<std::ptrdiff_t>(in_tail[c]),
+                payload.end() - static_cast<std::ptrdiff_t>(in_tail[c]));
+      flows[c].send(bench, payload);
+    }
+    bench.drain();
+  };
+
+  // Pass 0 and 1 swap with P0 in flight, in both directions, pass 2 after P0 has left, and pass 3
+  // puts a pure ACK between the swap and P1
   uint64_t fired_before = 0;
   int found[2] = {0, 0};
-  for (int pass = 0; pass < 3; ++pass) {
+  int swaps = 0;
+  for (int pass = 0; pass < 4; ++pass) {
     for (int start = 1; start <= kTailBytes; ++start) {
       for (size_t c = 0; c < flows.size(); ++c) {
         const std::vector<uint8_t>& string = strings[c];
@@ -462,6 +510,10 @@ void swap_tail_positions(Bench& bench) {
       }
       bool to_strings = bench.model().gen_number() % 2 == 1;
       swap_now(bench);
+      ++swaps;
+      if (pass == 3) {
+        for (Flow& flow : flows) flow.send(bench, {}, 0x10);
+      }
       for (size_t c = 0; c < flows.size(); ++c) {
         const std::vector<uint8_t>& string = strings[c];
         std::vector<uint8_t> p1;
@@ -477,8 +529,27 @@ void swap_tail_positions(Bench& bench) {
     }
     bench.note("pass " + std::to_string(pass) + " done, " + std::to_string(bench.totals().rules) +
                " rules fired in the model so far");
+
+    // Compare the images, so that the next pass reads its contexts back from memory
+    windows_in_tail();
+    flush_and_compare(bench);
   }
-  figure(bench, "189 swaps, tail starts -63 to -1 for strings of 7, 15 and 64 bytes, " +
+
+  // End on a swap and a pure ACK a flow, which must leave each image as it was. The tails are
+  // stamped with a generation without the strings, so the new generation's tables would set bits.
+  if (bench.model().gen_number() % 2 == 0) {
+    swap_now(bench);
+    ++swaps;
+    bench.drain();
+    bench.wait_not_pending();
+  }
+  windows_in_tail();
+  swap_now(bench);
+  ++swaps;
+  for (Flow& flow : flows) flow.send(bench, {}, 0x10);
+  bench.drain();
+  bench.wait_not_pending();
+  figure(bench, std::to_string(swaps) + " swaps, tail starts -63 to -1 for strings of 7, 15 and 64 bytes, " +
                     std::to_string(bench.totals().rules) + " rules fired");
   bench.check(found[0] + found[1] > 0, "no straddling string fired in the model after a swap to its generation");
 }
@@ -655,30 +726,91 @@ class RandomRun {
 
   void set_strings(const std::vector<std::vector<uint8_t>>& strings) { strings_ = strings; }
 
-  // Queue one frame of the mix
+  // Queue one frame, of the sweep while one runs, otherwise of the mix
   void queue_one() {
-    Frame frame;
-    if (chance(rng_, 28)) {
-      FrameOptions options;
-      options.max_length = chance(rng_, 10) ? 9216 : 1600;
-      frame = random_frame(rng_, options);
-      set_beat_errors(frame, bench_.build().beat_bytes, rng_, 5);
-    } else {
-      frame = flow_segment();
+    if (!sweep_.empty()) {
+      bench_.send(segment_frame(sweep_.back(), static_cast<uint32_t>(rng_()), 0x18, random_bytes(rng_, 10)));
+      sweep_.pop_back();
+      ++sweep_frames;
+      return;
     }
+    Frame frame = follow_ < 0 && chance(rng_, 28) ? random_mix_frame() : flow_segment();
     if (uses_l4(frame)) used_.insert(flow_index(bench_, frame));
     bench_.send(frame);
     ++frames;
   }
 
+  uint64_t queued() const { return frames + sweep_frames; }
+
+  // Tell whether a sweep, or a flow whose marked entry awaits its next segment, is still open
+  bool busy() const { return !sweep_.empty() || follow_ >= 0; }
+
+  // Push every idle context out to memory with fresh one-segment flows, twice the cache and more,
+  // and fail the next write-back of some flows in use
+  void start_sweep() {
+    int count = 2 * bench_.build().cache_entries + 64;
+    sweep_ = distinct_flows(bench_, count, static_cast<uint8_t>(180 + sweeps % 60), used_);
+    ++sweeps;
+    for (const State& state : flows_) {
+      if (!chance(rng_, 40)) continue;
+      bench_.memory().fail_next_write(state.index);
+      ++armed_writes;
+    }
+  }
+
+  // Check each quiet write-back against the model, and fail the next read of some flows in use.
+  // A write-back leaves its index without a cache entry, and with no packet of the index queued or
+  // inside, nothing can take one, so the next segment of the flow must miss and read.
+  void write_back(uint32_t index, bool error, bool quiet) {
+    State* state = live(index);
+    if (state && error) {
+      state->after_write_error = true;
+      ++live_write_errors;
+    }
+    if (!quiet) return;
+    ++checked_writes;
+    ContextImage want = bench_.model().context_bytes(index);
+    for (int i = 0; i < 8; ++i) checked_vector_bits += static_cast<uint64_t>(__builtin_popcount(want[kVectorByte + i]));
+    compare_context(bench_, index, want, bench_.memory().context(index));
+    if (!arming || !state || armed_.count(index) || bench_.context_read_errors.count(index)) return;
+    if (!chance(rng_, 50)) return;
+    bench_.memory().fail_next_read(index);
+    bench_.context_read_errors.insert(index);
+    armed_.insert(index);
+    ++armed_later;
+  }
+
+  // Take back the failures that no read or write reached
+  void withdraw() {
+    for (uint32_t index : armed_) {
+      if (!bench_.memory().withdraw_read_failure(index)) continue;
+      bench_.context_read_errors.erase(index);
+      ++withdrawn;
+    }
+    armed_.clear();
+    bench_.memory().withdraw_write_failures();
+  }
+
+  bool arming = true;
   uint64_t frames = 0;
+  uint64_t sweep_frames = 0;
+  int sweeps = 0;
   uint64_t armed_reads = 0;
+  uint64_t armed_later = 0;
+  uint64_t withdrawn = 0;
+  uint64_t armed_writes = 0;
+  uint64_t checked_writes = 0;
+  uint64_t checked_vector_bits = 0;
+  uint64_t live_write_errors = 0;
+  uint64_t segments_after_write_error = 0;
 
  private:
   struct State {
     Flow flow;
+    uint32_t index = 0;
     std::vector<uint8_t> owed;  // string bytes the next in-order segment starts with
     bool fresh = true;
+    bool after_write_error = false;
   };
 
   State new_flow() {
@@ -691,7 +823,26 @@ class RandomRun {
     key.dst_port = chance(rng_, 30) ? static_cast<uint16_t>(pick(rng_, 400, 500)) : 443;
     key.tags = chance(rng_, 20) ? static_cast<int>(pick(rng_, 1, 2)) : 0;
     state.flow.next = static_cast<uint32_t>(rng_());
+    state.index = flow_index(bench_, segment_frame(key, 0, 0x18, {}));
     return state;
+  }
+
+  State* live(uint32_t index) {
+    for (State& state : flows_) {
+      if (state.index == index) return &state;
+    }
+    return nullptr;
+  }
+
+  // Draw a random frame, again when it would take the failing read of an armed index
+  Frame random_mix_frame() {
+    while (true) {
+      FrameOptions options;
+      options.max_length = chance(rng_, 10) ? 9216 : 1600;
+      Frame frame = random_frame(rng_, options);
+      set_beat_errors(frame, bench_.build().beat_bytes, rng_, 5);
+      if (!uses_l4(frame) || !armed_.count(flow_index(bench_, frame))) return frame;
+    }
   }
 
   size_t payload_length() {
@@ -729,8 +880,8 @@ class RandomRun {
   }
 
   Frame flow_segment() {
-    size_t which = rng_() % flows_.size();
-    if (chance(rng_, 4)) flows_[which] = new_flow();
+    size_t which = follow_ >= 0 ? static_cast<size_t>(follow_) : rng_() % flows_.size();
+    if (follow_ < 0 && chance(rng_, 4)) flows_[which] = new_flow();
     State& state = flows_[which];
     Flow& flow = state.flow;
     uint32_t kind = static_cast<uint32_t>(rng_() % 100);
@@ -776,6 +927,10 @@ class RandomRun {
     if (damaged) set_beat_errors(frame, bench_.build().beat_bytes, rng_, 100);
     if (advance) flow.next += static_cast<uint32_t>(bytes.size()) + ((flags & 0x01) ? 1 : 0);
     if (!advance && !state.owed.empty()) state.owed.clear();
+    if (state.after_write_error) {
+      ++segments_after_write_error;
+      state.after_write_error = false;
+    }
 
     // Fail the first read of a context no earlier frame can have cached, on a segment that commits
     uint32_t index = flow_index(bench_, frame);
@@ -786,6 +941,13 @@ class RandomRun {
       ++armed_reads;
     }
     state.fresh = false;
+
+    // A segment that does not commit leaves the read-error mark on the entry. The next segment of
+    // the flow goes right behind it, because a miss in between could evict the marked entry.
+    if (armed_.count(index)) {
+      follow_ = commits ? -1 : static_cast<int>(which);
+      if (commits) armed_.erase(index);
+    }
     return frame;
   }
 
@@ -794,9 +956,18 @@ class RandomRun {
   std::vector<State> flows_;
   std::vector<std::vector<uint8_t>> strings_;
   std::set<uint32_t> used_;
+  std::set<uint32_t> armed_;
+  std::vector<FlowKey> sweep_;
+  int follow_ = -1;
 };
 
-void random_run(Bench& bench, int frames, int flows, int swap_every) {
+// Remove the write-back hook however the run ends
+struct HookGuard {
+  Bench& bench;
+  ~HookGuard() { bench.write_back_hook = nullptr; }
+};
+
+void random_run(Bench& bench, int frames, int flows, int swap_every, int sweep_every) {
   auto wall_start = std::chrono::steady_clock::now();
   thr::RuleSet first_set = random_rule_set(bench.build(), bench.rng());
   thr::RuleSet second_set = random_rule_set(bench.build(), bench.rng());
@@ -823,11 +994,22 @@ void random_run(Bench& bench, int frames, int flows, int swap_every) {
 
   RandomRun run(bench, flows);
   run.set_strings(strings);
+  HookGuard guard{bench};
+  bench.write_back_hook = [&run](uint32_t index, bool error, bool quiet) { run.write_back(index, error, quiet); };
+  const uint64_t first_packet = bench.ingress_packets();
+  auto more = [&] { return static_cast<int>(run.frames) < frames || run.busy(); };
   int swaps = 0;
   uint64_t next_report = 0;
-  while (static_cast<int>(run.frames) < frames) {
+  while (more()) {
     // Keep a short queue so that a swap lands among frames in flight
-    while (static_cast<int>(run.frames) < frames && run.frames < bench.ingress_packets() + 16) run.queue_one();
+    while (more() && run.queued() < bench.ingress_packets() - first_packet + 16) {
+      if (sweep_every > 0 && !run.busy() && static_cast<int>(run.frames) < frames &&
+          run.frames >= static_cast<uint64_t>(sweep_every) * (run.sweeps + 1)) {
+        bench.note("sweep " + std::to_string(run.sweeps + 1) + " after " + std::to_string(run.frames) + " frames");
+        run.start_sweep();
+      }
+      run.queue_one();
+    }
     bench.tick();
     if (run.frames >= static_cast<uint64_t>(swap_every) * (swaps + 1) && !bench.register_busy()) {
       uint32_t status = bench.reg_read(THR_REG_GEN_STATUS);
@@ -841,19 +1023,30 @@ void random_run(Bench& bench, int frames, int flows, int swap_every) {
       next_report += 5000;
     }
   }
+  run.arming = false;
   drain_reporting(bench);
   bench.wait_not_pending();
+  run.withdraw();
   check_axi_errors(bench, "after the random run");
   double seconds = std::chrono::duration<double>(std::chrono::steady_clock::now() - wall_start).count();
   const EgressTotals& totals = bench.totals();
-  char text[300];
+  const uint64_t later_reads = run.armed_later - run.withdrawn;
+  char text[700];
   std::snprintf(text, sizeof text,
-                "%llu frames, %llu rules fired, %d swaps, %llu context errors, %llu read and %llu write errors "
-                "given, %llu new flows, %llu gaps, %llu retransmissions, %.1f s",
-                static_cast<unsigned long long>(totals.packets), static_cast<unsigned long long>(totals.rules), swaps,
+                "%llu frames and %llu in %d sweeps, %llu rules fired, %d swaps, %llu context errors, %llu read "
+                "and %llu write errors given, %llu reads failed on later segments, %llu write errors on flows in "
+                "use and %llu segments after them, %llu write-backs checked with %llu tail hit vector bits set, "
+                "%llu new flows, %llu gaps, %llu retransmissions, %.1f s",
+                static_cast<unsigned long long>(run.frames), static_cast<unsigned long long>(run.sweep_frames),
+                run.sweeps, static_cast<unsigned long long>(totals.rules), swaps,
                 static_cast<unsigned long long>(totals.flags[THR_VERDICT_CONTEXT_ERROR_SHIFT]),
                 static_cast<unsigned long long>(bench.memory().read_errors),
                 static_cast<unsigned long long>(bench.memory().write_errors),
+                static_cast<unsigned long long>(later_reads),
+                static_cast<unsigned long long>(run.live_write_errors),
+                static_cast<unsigned long long>(run.segments_after_write_error),
+                static_cast<unsigned long long>(run.checked_writes),
+                static_cast<unsigned long long>(run.checked_vector_bits),
                 static_cast<unsigned long long>(totals.flags[THR_VERDICT_NEW_FLOW_SHIFT]),
                 static_cast<unsigned long long>(totals.flags[THR_VERDICT_GAP_SHIFT]),
                 static_cast<unsigned long long>(totals.flags[THR_VERDICT_RETRANSMISSION_SHIFT]), seconds);
@@ -862,6 +1055,13 @@ void random_run(Bench& bench, int frames, int flows, int swap_every) {
   bench.check(totals.flags[THR_VERDICT_CONTEXT_ERROR_SHIFT] > 0, "no context error in the model");
   bench.check(totals.flags[THR_VERDICT_GAP_SHIFT] > 0 && totals.flags[THR_VERDICT_RETRANSMISSION_SHIFT] > 0,
               "no gap or no retransmission in the model");
+  bench.check(bench.memory().read_errors == run.armed_reads + later_reads,
+              std::to_string(bench.memory().read_errors) + " failing reads given, " +
+                  std::to_string(run.armed_reads + later_reads) + " armed and reached");
+  if (sweep_every > 0 && frames > sweep_every) {
+    bench.check(later_reads > 0, "no read of a flow in use failed");
+    bench.check(run.segments_after_write_error > 0, "no segment followed a failed write-back of its flow");
+  }
 }
 
 }  // namespace
@@ -878,8 +1078,11 @@ void test_swap_tail_positions(Bench& bench) { swap_tail_positions(bench); }
 
 void test_context_errors(Bench& bench) { context_errors(bench); }
 
-void test_random_long(Bench& bench) { random_run(bench, 2000, 24, 400); }
+void test_random_long(Bench& bench) { random_run(bench, 2000, 24, 400, 1000); }
 
-void test_random_soak(Bench& bench) { random_run(bench, 50000, 128, 2000); }
+void test_random_soak(Bench& bench) {
+  int frames = static_cast<int>(plusarg_number("soak_frames", 50000));
+  random_run(bench, frames, 128, 2000, 5000);
+}
 
 }  // namespace thr_tb

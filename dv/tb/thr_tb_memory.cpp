@@ -33,6 +33,8 @@ void ContextMemory::reset() {
   responses_.clear();
   b_valid_ = false;
   failing_reads_.clear();
+  failing_writes_.clear();
+  completed_writes.clear();
   reads = writes = read_errors = write_errors = 0;
 }
 
@@ -186,8 +188,10 @@ void ContextMemory::sample(Vthr_top& top, uint64_t cycle, std::vector<std::strin
       write.index = write_addresses_.front();
       write_addresses_.pop_front();
       write.ready_cycle = cycle + config_.write_latency;
-      write.error = config_.write_error_percent > 0 && chance(*rng_, config_.write_error_percent);
+      write.error = failing_writes_.erase(write.index) > 0 ||
+                    (config_.write_error_percent > 0 && chance(*rng_, config_.write_error_percent));
       if (write.error) ++write_errors;
+      completed_writes.push_back(WriteBack{write.index, write.error});
 
       // Keep the data even on an injected error so the memory stays in step with the model
       memory_[write.index] = write_data_;

@@ -62,6 +62,7 @@ module thr_flow_resolve
   base_t base;
   logic check_go;
   row_e row;
+  logic takes_sequence;
   logic advance;
   flow_desc_t desc;
   ctx_write_t commit_data;
@@ -178,7 +179,12 @@ module thr_flow_resolve
     end
   end
 
-  assign advance = row inside {ROW_READ_ERROR, ROW_NEW, ROW_IN_ORDER, ROW_GAP, ROW_OVERLAP};
+  // Leave the context alone for an in-order segment without payload or FIN. It
+  // still carries its tail, but a commit would restamp the tail hit vector with
+  // the packet's generation and change nothing else.
+  assign takes_sequence = check_r.pkt.next_after != check_r.pkt.seq;
+  assign advance = row inside {ROW_READ_ERROR, ROW_NEW, ROW_GAP, ROW_OVERLAP}
+      || (row == ROW_IN_ORDER && takes_sequence);
 
   // Form the descriptor and the commit data
   always_comb begin
@@ -321,6 +327,10 @@ module thr_flow_resolve
   a_desc_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_desc_valid && !i_desc_ready |=> o_desc_valid && $stable(o_desc));
+
+  a_in_order_moves_next :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    check_go && row == ROW_IN_ORDER && advance |-> commit_data.seq.next != base.seq.next);
 `endif
   // verilog_format: on
 
