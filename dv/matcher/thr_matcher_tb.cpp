@@ -34,6 +34,7 @@ const int kLanes = kBuild.lanes;
 const int kEntryW = kBuild.small ? 7 : 9;
 const int kCountW = kBuild.small ? 5 : 6;
 const int kStringIdW = kBuild.small ? 10 : 12;
+const int kShortSlots = 4;
 const int kCacheEntries = kBuild.cache_entries;
 const int kHashW = kBuild.bloom_hash_w;
 const int kWindow[3] = {4, 8, 16};
@@ -176,6 +177,8 @@ struct Packet {
   std::vector<Candidate> cand_got;
   bool short_end = false;
   bool cand_end = false;
+  bool order_seen[3] = {false, false, false};
+  int order_last[3] = {0, 0, 0};
   bool started = false;
   uint64_t sent_cycle = 0;
 };
@@ -187,6 +190,8 @@ struct Coverage {
   uint64_t vector_cands = 0;
   uint64_t straddling = 0;
   uint64_t short_events = 0;
+  uint64_t short_transfers = 0;
+  uint64_t shared_ends = 0;
   uint64_t writes = 0;
   uint64_t releases = 0;
   uint64_t raced_reads = 0;
@@ -651,35 +656,38 @@ class Bench {
     return nullptr;
   }
 
+  // The last events of a packet can share a transfer with its end marker, and then take
+  // their bank from the end marker's generation
   void take_short(const uint32_t* w) {
     int event_w = kStringIdW + 14;
-    bool is_end = get_bits(w, 4 * event_w + 4 + 59, 1);
-    int bank = get_bits(w, 4 * event_w + 4 + 58, 1);
-    uint16_t pkt_num = get_bits(w, 4 * event_w + 4 + 42, 16);
-    if (is_end) {
-      Packet* pkt = open_packet(pkt_num, true);
-      if (!pkt) return;
-      checks_++;
-      int base = 4 * event_w + 4;
-      if ((uint32_t)get_bits(w, base + 10, 32) != pkt->gen || get_bits(w, base + 6, 4) != pkt->parse_flags ||
-          get_bits(w, base + 2, 4) != pkt->flow_flags || get_bits(w, base + 1, 1) != pkt->mac_error ||
-          get_bits(w, base, 1) != pkt->truncated)
-        fail("packet " + std::to_string(pkt_num) + " end marker fields");
-      pkt->short_end = true;
-      finish_packets();
-      return;
-    }
-    Packet* pkt = open_packet(short_open_num(), true);
+    int base = kShortSlots * event_w + kShortSlots;
+    bool is_end = get_bits(w, base + 59, 1);
+    int bank = is_end ? get_bits(w, base + 10, 1) : get_bits(w, base + 58, 1);
+    uint16_t pkt_num = get_bits(w, base + 42, 16);
+    Packet* pkt = open_packet(is_end ? pkt_num : short_open_num(), true);
     if (!pkt) return;
     checks_++;
-    if (bank != (int)(pkt->gen & 1)) fail("packet " + std::to_string(pkt->pkt_num) + " short events in the wrong bank");
-    for (int k = 0; k < 4; k++) {
-      if (!get_bits(w, 4 * event_w + k, 1)) continue;
+    int events = 0;
+    for (int k = 0; k < kShortSlots; k++) {
+      if (!get_bits(w, kShortSlots * event_w + k, 1)) continue;
       int pos = get_bits(w, k * event_w, 14);
       int id = get_bits(w, k * event_w + 14, kStringIdW);
       if (!pkt->short_got.insert({id, pos}).second)
         fail("packet " + std::to_string(pkt->pkt_num) + " short event repeated");
+      events++;
     }
+    if (!is_end && events == 0) fail("packet " + std::to_string(pkt->pkt_num) + " empty short transfer");
+    if (events > 0 && bank != (int)(pkt->gen & 1))
+      fail("packet " + std::to_string(pkt->pkt_num) + " short events in the wrong bank");
+    coverage.short_transfers++;
+    if (!is_end) return;
+    if ((uint32_t)get_bits(w, base + 10, 32) != pkt->gen || get_bits(w, base + 6, 4) != pkt->parse_flags ||
+        get_bits(w, base + 2, 4) != pkt->flow_flags || get_bits(w, base + 1, 1) != pkt->mac_error ||
+        get_bits(w, base, 1) != pkt->truncated)
+      fail("packet " + std::to_string(pkt_num) + " end marker fields");
+    coverage.shared_ends += events > 0;
+    pkt->short_end = true;
+    finish_packets();
   }
 
   uint16_t short_open_num() {
@@ -700,6 +708,10 @@ class Bench {
       finish_packets();
       return;
     }
+    bool seen[3];
+    int last[3];
+    std::copy(pkt->order_seen, pkt->order_seen + 3, seen);
+    std::copy(pkt->order_last, pkt->order_last + 3, last);
     for (int lane = 0; lane < kLanes; lane++) {
       if (!get_bits(w, base + lane, 1)) continue;
       int at = lane * kCandW;
@@ -713,7 +725,21 @@ class Bench {
       if (get_bits(w, at + 568, 16) != pkt_num) fail("candidate packet number differs from its beat");
       if (cand.cls < 3) cand_class[cand.cls]++;
       pkt->cand_got.push_back(cand);
+
+      // Check that a class's starts rise from one transfer to the next, because the
+      // correlator keeps the first qualifying event of a string that reaches it
+      if (cand.cls < 3 && pkt->order_seen[cand.cls] && cand.start <= pkt->order_last[cand.cls]) {
+        fail("packet " + std::to_string(pkt_num) + ": class " + std::to_string(cand.cls) + " candidate at " +
+             std::to_string(cand.start) + " after one at " + std::to_string(pkt->order_last[cand.cls]) +
+             " in an earlier transfer");
+      }
+      if (cand.cls < 3 && (!seen[cand.cls] || cand.start > last[cand.cls])) {
+        seen[cand.cls] = true;
+        last[cand.cls] = cand.start;
+      }
     }
+    std::copy(seen, seen + 3, pkt->order_seen);
+    std::copy(last, last + 3, pkt->order_last);
   }
 
   // Compare every packet whose two end markers have arrived
@@ -847,6 +873,9 @@ void report(Result& result, const char* name, Bench& bench) {
          (unsigned long long)coverage.vector_cands, (unsigned long long)coverage.straddling,
          (unsigned long long)coverage.short_events, (unsigned long long)coverage.writes,
          (unsigned long long)coverage.releases, (unsigned long long)coverage.raced_reads);
+  if (coverage.short_events > 0)
+    printf("  short transfers %llu, end markers sharing a transfer with events %llu\n",
+           (unsigned long long)coverage.short_transfers, (unsigned long long)coverage.shared_ends);
   if (coverage.ack_wait[0] + coverage.ack_wait[1] + coverage.ack_wait[2] > 0)
     printf("  table acknowledge at most %llu, %llu and %llu cycles after the command (seeds, short strings, Bloom)\n",
            (unsigned long long)coverage.ack_wait[0], (unsigned long long)coverage.ack_wait[1],
@@ -1017,6 +1046,36 @@ void run_all_hits(Result& result, uint64_t seed) {
   report(result, "all hits", bench);
 }
 
+// Carried tails under full Bloom tables, so every vector window of a tail and every
+// window of the next segment's first beat hits
+void run_tail_order(Result& result, uint64_t seed) {
+  printf("tail order: seed %llu\n", (unsigned long long)seed);
+  fflush(stdout);
+  Bench bench(seed);
+  auto& rng = bench.rng();
+  bench.reset();
+  std::vector<std::vector<uint8_t>> strings;
+  thr::TableImage image = make_image(planted_rule_set(rng, strings), rng);
+  for (auto& entry : image)
+    if (entry.table >= 0x20 && entry.table < 0x2c) entry.words[0] = 0xffffffffu;
+  bench.queue_tables(0, image);
+  bench.drain();
+  bench.scramble_tails(0);
+
+  // Open four flows with full tails, then continue them with runs of one byte
+  for (int i = 0; i < 40; i++) {
+    Packet pkt;
+    pkt.entry = i % 4;
+    pkt.has_context = true;
+    pkt.carry = i >= 4;
+    pkt.advance = true;
+    pkt.payload.assign(i < 4 ? 100 : 1 + rng() % 300, 0xb3);
+    bench.send(pkt);
+  }
+  bench.drain(500000);
+  report(result, "tail order", bench);
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -1044,6 +1103,7 @@ int main(int argc, char** argv) {
       [&] { run_traffic(result, "swaps", seed * 100 + 4, 1500, 4, true, true); },
       [&] { run_flows(result, seed * 100 + 7, kCacheEntries, quick ? 1000 : 4000, 4); },
       [&] { run_all_hits(result, seed * 100 + 5); },
+      [&] { run_tail_order(result, seed * 100 + 8); },
       [&] { run_full(result, seed * 100 + 6, quick ? 100000 : 1000000); },
   };
 

@@ -275,7 +275,7 @@ module thr_matcher
       end
     end
     short_count_nxt = '0;
-    if (o_short_valid && i_short_ready && !o_short.is_end) begin
+    if (o_short_valid && i_short_ready) begin
       for (int event_slot = 0; event_slot < SHORT_EVENTS_PER_BEAT; event_slot++) begin
         short_count_nxt = short_count_nxt + SHORT_EVENT_COUNT_W'(o_short.valid[event_slot]);
       end

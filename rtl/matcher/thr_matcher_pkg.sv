@@ -42,7 +42,6 @@ package thr_matcher_pkg;
 
   // Short comparator
   localparam int SHORT_W = $clog2(SHORT_ENTRIES);
-  localparam int SHORT_GROUP = SHORT_ENTRIES / SHORT_EVENTS_PER_BEAT;
 
   // Table command as the matcher registers it, cut to its widest entry
   localparam int TABLE_CMD_DATA_W = 64;

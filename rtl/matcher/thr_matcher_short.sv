@@ -43,6 +43,12 @@ module thr_matcher_short
   localparam int SHORT_COPIES = SHORT_ENTRIES / SHORT_COPY_ENTRIES;
   localparam int COPY_ENTRY_W = $clog2(SHORT_COPY_ENTRIES);
 
+  localparam int TRANSFER_EVENTS = SHORT_EVENTS_PER_BEAT;
+  localparam int BLOCK = 4;
+  localparam int BLOCKS = SHORT_ENTRIES / BLOCK;
+  localparam int LEVELS = $clog2(BLOCKS);
+  localparam int TALLY_W = TRANSFER_EVENTS + 1;
+
   short_entry_t [                      1:0][SHORT_ENTRIES-1:0] entries_r;
   logic         [        SHORT_ENTRIES-1:0][   BEAT_BYTES-1:0] found;
   logic         [        SHORT_ENTRIES-1:0][   BEAT_BYTES-1:0] found_r;
@@ -63,16 +69,22 @@ module thr_matcher_short
   logic         [        SHORT_ENTRIES-1:0]                    unused_hi;
   logic         [        SHORT_ENTRIES-1:0][        POS_W-1:0] stage_hi;
 
-  logic                                                        hold_r;
   logic         [        SHORT_ENTRIES-1:0]                    pending_r;
+  logic         [        SHORT_ENTRIES-1:0]                    pending_nxt;
   logic         [        SHORT_ENTRIES-1:0][        POS_W-1:0] pos_r;
   logic                                                        end_pending_r;
+  logic                                                        end_pending_nxt;
   pkt_end_t                                                    pkt_end_r;
-  logic         [        SHORT_ENTRIES-1:0]                    picked;
+  logic         [        SHORT_ENTRIES-1:0][              1:0] block_rank;
+  logic         [               BLOCKS-1:0][      TALLY_W-1:0] block_offset;
+  logic         [              TALLY_W-1:0]                    pending_total;
+  logic         [      TRANSFER_EVENTS-1:0][SHORT_ENTRIES-1:0] slot_select;
+  logic         [        SHORT_ENTRIES-1:0]                    sent;
+  logic                                                        fits;
   short_beat_t                                                 out_beat;
   logic                                                        out_valid;
   logic                                                        out_ready;
-  logic                                                        finishing;
+  logic                                                        transfer;
 
   logic                                                        req_owned;
   short_entry_t [                      1:0][ SHORT_COPIES-1:0] copy_entry;
@@ -162,7 +174,7 @@ module thr_matcher_short
     end
   end
 
-  // Queue the events of a beat, then send one per entry group and cycle
+  // Queue the events of a beat
   assign queue_push = i_advance && stage_valid_r && (|event_valid || meta_r.last);
 
   always_comb begin
@@ -193,61 +205,150 @@ module thr_matcher_short
       .o_count(queue_count)
   );
 
-  always_comb begin
-    picked        = '0;
-    out_beat      = '0;
-    out_beat.bank = pkt_end_r.gen[0];
-    for (int k = 0; k < SHORT_EVENTS_PER_BEAT; k++) begin
-      int chosen;
-      chosen = -1;
-      for (int i = SHORT_GROUP - 1; i >= 0; i--) begin
-        if (pending_r[i*SHORT_EVENTS_PER_BEAT+k]) begin
-          chosen = i * SHORT_EVENTS_PER_BEAT + k;
-        end
-      end
-      if (chosen >= 0) begin
-        picked[chosen] = 1'b1;
-        out_beat.valid[k] = 1'b1;
-        out_beat.events[k].string_id = STRING_ID_W'(SHORT_ID_BASE + chosen);
-        out_beat.events[k].end_pos = pos_r[chosen];
+  // Count events as thermometer codes, in which bit i is set when more than i
+  // events are pending. Adding two codes is then a small AND-OR, and the code
+  // saturates one above a full transfer.
+  function automatic logic [TALLY_W-1:0] add_tally(input logic [TALLY_W-1:0] left,
+                                                   input logic [TALLY_W-1:0] right);
+    logic [TALLY_W-1:0] sum;
+    sum = left | right;
+    for (int i = 1; i < TALLY_W; i++) begin
+      for (int j = 0; j < i; j++) begin
+        sum[i] = sum[i] | (left[j] & right[i-1-j]);
       end
     end
-    if (pending_r == '0) begin
+    return sum;
+  endfunction
+
+  // Rank the pending events, lowest entry first. A rank adds the entry's place in
+  // its block of four to the block's offset, a prefix sum over the blocks, to keep
+  // the pick a log-depth tree rather than a select chain across every entry.
+  always_comb begin
+    logic [BLOCKS-1:0][TALLY_W-1:0] sum;
+    logic [BLOCKS-1:0][TALLY_W-1:0] prior;
+    logic [2:0] count;
+
+    sum = '0;
+    for (int b = 0; b < BLOCKS; b++) begin
+      count = '0;
+      for (int j = 0; j < BLOCK; j++) begin
+        block_rank[b*BLOCK+j] = count[1:0];
+        count = count + 3'(pending_r[b*BLOCK+j]);
+      end
+      for (int i = 0; i < TALLY_W; i++) begin
+        sum[b][i] = count > 3'(i);
+      end
+    end
+
+    for (int level = 0; level < LEVELS; level++) begin
+      prior = sum;
+      for (int b = 1 << level; b < BLOCKS; b++) begin
+        sum[b] = add_tally(prior[b], prior[b-(1<<level)]);
+      end
+    end
+
+    block_offset[0] = '0;
+    for (int b = 1; b < BLOCKS; b++) begin
+      block_offset[b] = sum[b-1];
+    end
+    pending_total = sum[BLOCKS-1];
+  end
+
+  // Give each of the first four ranks its slot
+  always_comb begin
+    logic [TALLY_W:0] at_least;
+    for (int n = 0; n < SHORT_ENTRIES; n++) begin
+      at_least = {block_offset[n/BLOCK], 1'b1};
+      sent[n]  = 1'b0;
+      for (int k = 0; k < TRANSFER_EVENTS; k++) begin
+        slot_select[k][n] = 1'b0;
+      end
+      for (int rank = 0; rank < BLOCK; rank++) begin
+        if (block_rank[n] == 2'(rank)) begin
+          sent[n] = pending_r[n] && !at_least[TRANSFER_EVENTS-rank];
+          for (int k = rank; k < TRANSFER_EVENTS; k++) begin
+            slot_select[k][n] = pending_r[n] && at_least[k-rank] && !at_least[k-rank+1];
+          end
+        end
+      end
+    end
+  end
+
+  // Gather the chosen events as wide OR reductions
+  always_comb begin
+    logic [SHORT_ENTRIES-1:0] column;
+    logic [SHORT_W-1:0] entry;
+
+    out_beat      = '0;
+    out_beat.bank = pkt_end_r.gen[0];
+    for (int k = 0; k < TRANSFER_EVENTS; k++) begin
+      for (int i = 0; i < POS_W; i++) begin
+        for (int n = 0; n < SHORT_ENTRIES; n++) begin
+          column[n] = pos_r[n][i];
+        end
+        out_beat.events[k].end_pos[i] = |(slot_select[k] & column);
+      end
+      for (int i = 0; i < SHORT_W; i++) begin
+        for (int n = 0; n < SHORT_ENTRIES; n++) begin
+          column[n] = 1'((n >> i) & 1);
+        end
+        entry[i] = |(slot_select[k] & column);
+      end
+      if (pending_total[k]) begin
+        out_beat.valid[k] = 1'b1;
+        out_beat.events[k].string_id = STRING_ID_W'(SHORT_ID_BASE) + STRING_ID_W'(entry);
+      end
+    end
+    if (end_pending_r && fits) begin
       out_beat.is_end  = 1'b1;
       out_beat.pkt_end = pkt_end_r;
     end
   end
 
-  assign out_valid = hold_r && (pending_r != '0 || end_pending_r);
-  assign finishing = out_valid && out_ready && (pending_r == '0 || ((pending_r & ~picked) == '0
-      && !end_pending_r));
-  assign o_accept = queue_ready;
-  assign load = queue_valid && (!hold_r || finishing);
+  // Send while events or the end marker wait. Events of the packet in the pool
+  // merge in with any transfer, because an entry has at most one event per
+  // packet, and the next packet loads as the end marker leaves. Nothing loads
+  // while the skid buffer refuses a transfer, which must then stay stable.
+  assign fits      = !pending_total[TRANSFER_EVENTS];
+  assign out_valid = pending_total[0] || end_pending_r;
+  assign transfer  = out_valid && out_ready;
+  assign o_accept  = queue_ready;
+  assign load      = queue_valid && (!out_valid || out_ready) && (!end_pending_r || fits);
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      hold_r        <= 1'b0;
-      pending_r     <= '0;
-      end_pending_r <= 1'b0;
-    end else if (load) begin
-      hold_r        <= 1'b1;
-      pending_r     <= queue_head.valid;
-      end_pending_r <= queue_head.last;
-    end else if (out_valid && out_ready) begin
-      pending_r <= pending_r & ~picked;
-      if (pending_r == '0) begin
-        end_pending_r <= 1'b0;
+  always_comb begin
+    pending_nxt     = pending_r;
+    end_pending_nxt = end_pending_r;
+    if (transfer) begin
+      pending_nxt = pending_r & ~sent;
+      if (fits) begin
+        end_pending_nxt = 1'b0;
       end
-      if (finishing) begin
-        hold_r <= 1'b0;
-      end
+    end
+    if (load) begin
+      pending_nxt     = pending_nxt | queue_head.valid;
+      end_pending_nxt = queue_head.last;
     end
   end
 
   always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pending_r     <= '0;
+      end_pending_r <= 1'b0;
+    end else begin
+      pending_r     <= pending_nxt;
+      end_pending_r <= end_pending_nxt;
+    end
+  end
+
+  // Hold the positions and end record of the pool
+  always_ff @(posedge i_clk) begin
     if (load) begin
-      pos_r     <= queue_head.pos;
       pkt_end_r <= queue_head.pkt_end;
+    end
+    for (int n = 0; n < SHORT_ENTRIES; n++) begin
+      if (load && queue_head.valid[n]) begin
+        pos_r[n] <= queue_head.pos[n];
+      end
     end
   end
 
@@ -354,12 +455,36 @@ module thr_matcher_short
 
   // verilog_format: off
 `ifndef SYNTHESIS
+  logic open_r;
+
+  // Track a packet whose last beat has not reached the pool
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      open_r <= 1'b0;
+    end else if (load) begin
+      open_r <= !queue_head.last;
+    end
+  end
+
   a_push_when_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) queue_push |-> queue_ready);
 
+  a_merge_disjoint :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    load && !end_pending_r |-> (queue_head.valid & pending_r) == '0);
+
+  a_merge_same_packet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    load && open_r |-> queue_head.pkt_end.pkt_num == pkt_end_r.pkt_num);
+
+  a_transfer_packed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    out_valid |-> $countones(sent) == $countones(out_beat.valid)
+    && $countones(sent) == ($countones(pending_r) < TRANSFER_EVENTS ? $countones(pending_r) : TRANSFER_EVENTS));
+
   a_end_after_events :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    out_valid && out_beat.is_end |-> pending_r == '0 && end_pending_r);
+    out_valid && out_beat.is_end |-> end_pending_r && (pending_r & ~sent) == '0);
 
   a_short_index :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
