@@ -134,7 +134,7 @@ package thr_pkg;
 
   // Event streams
   localparam int SHORT_EVENTS_PER_BEAT = 4;
-  localparam int LANE_EVENTS = 4;
+  localparam int LANE_EVENTS = BUCKET_ENTRIES;
   localparam int VERIFIED_EVENTS_PER_BEAT = LANE_EVENTS * LANES;
 
   // Counters

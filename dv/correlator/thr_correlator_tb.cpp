@@ -35,7 +35,7 @@ constexpr int kStringIdW = 12;
 constexpr int kPosW = 14;
 constexpr int kEventW = kStringIdW + kPosW;
 constexpr int kShortEvents = 4;
-const int kVerifiedEvents = 4 * kBuild.lanes;
+const int kVerifiedEvents = 5 * kBuild.lanes;
 constexpr int kPktEndW = 58;
 constexpr uint64_t kWatchdogCycles = 200000;
 constexpr int kMaxAckLatency = 8;
@@ -130,6 +130,10 @@ class Bench {
   bool readback(int bank, int samples);
   void send(const std::vector<uint8_t>& payload, bool tcp, uint32_t seq, uint16_t port,
             uint8_t tcp_flags = 0x10);
+  void send_frame(const std::vector<uint8_t>& frame, bool mac_error = false,
+                  bool read_error = false);
+  std::vector<uint8_t> make_frame(const std::vector<uint8_t>& payload, bool tcp, uint32_t seq,
+                                  uint16_t port, uint8_t tcp_flags = 0x10);
   bool drain(const char* name);
   void check(bool ok, const std::string& what);
   void swap_to(int bank);
@@ -140,6 +144,9 @@ class Bench {
   int verdict_ready_percent = 90;
   int input_valid_percent = 100;
   bool dense_short = false;
+  int end_events_percent = 0;
+  uint64_t end_markers_with_events = 0;
+  uint64_t end_flags_sent = 0;
   uint64_t hold_match_until = 0;
   // Release rules for the next packets sent, counted in packets from the one being sent
   int short_end_lag = 0;
@@ -165,8 +172,6 @@ class Bench {
  private:
   void drive();
   void sample();
-  std::vector<uint8_t> make_frame(const std::vector<uint8_t>& payload, bool tcp, uint32_t seq,
-                                  uint16_t port, uint8_t tcp_flags);
 
   std::unique_ptr<VerilatedContext> context_;
   std::unique_ptr<Vthr_correlator> top_;
@@ -444,11 +449,14 @@ std::vector<uint8_t> Bench::make_frame(const std::vector<uint8_t>& payload, bool
 // Run one packet through the model, then queue its events as the matcher and verifiers would
 void Bench::send(const std::vector<uint8_t>& payload, bool tcp, uint32_t seq, uint16_t port,
                  uint8_t tcp_flags) {
-  std::vector<uint8_t> frame = make_frame(payload, tcp, seq, port, tcp_flags);
-  thr::ParseResult parse = thr::parse_frame(frame, false, true);
+  send_frame(make_frame(payload, tcp, seq, port, tcp_flags));
+}
+
+void Bench::send_frame(const std::vector<uint8_t>& frame, bool mac_error, bool read_error) {
+  thr::ParseResult parse = thr::parse_frame(frame, mac_error, true);
   uint32_t index = thr::flow_crc32(parse.header) & ((1u << kBuild.flow_index_w) - 1);
   auto context = model_.context_bytes(index);
-  thr::PacketResult result = model_.process(frame, false);
+  thr::PacketResult result = model_.process(frame, mac_error, read_error);
   const int bank = int(result.gen & 1);
   frames_sent++;
 
@@ -503,6 +511,7 @@ void Bench::send(const std::vector<uint8_t>& payload, bool tcp, uint32_t seq, ui
              uint64_t(v.gap) << 4 | uint64_t(v.new_flow) << 5;
   pkt_end |= uint64_t(v.length_error) << 6 | uint64_t(v.fragment) << 7 |
              uint64_t(v.unsupported) << 8 | uint64_t(v.not_inspected) << 9;
+  end_flags_sent |= pkt_end;
   pkt_end |= uint64_t(result.gen) << 10 | uint64_t(result.pkt_num) << 42;
 
   // Short events in position order, one to four a beat
@@ -534,6 +543,15 @@ void Bench::send(const std::vector<uint8_t>& payload, bool tcp, uint32_t seq, ui
   end.pkt_end = pkt_end;
   end.seq = order;
   end.after_verified_ends = end_release;
+
+  // Move the last events onto the end marker, as the matcher may send them
+  if (!dense_short && !shorts.empty() && end_events_percent > 0 &&
+      std::uniform_int_distribution<int>(0, 99)(rng_) < end_events_percent) {
+    end.events = short_q_.back().events;
+    short_q_.pop_back();
+    short_transfers--;
+    end_markers_with_events++;
+  }
   short_q_.push_back(end);
   short_transfers++;
 
@@ -592,7 +610,10 @@ bool Bench::drain(const char* name) {
     check(false, std::string(name) + ": watchdog expired with " +
                      std::to_string(expected_.size()) + " verdicts and " +
                      std::to_string(records_wanted_ - records_seen_) + " records outstanding");
-    return false;
+
+    // Stop at the first hang, because every later drain would wait out the watchdog too
+    std::printf("%d passed, %d failed\n", passed, failed);
+    std::exit(1);
   }
 
   // Every fired rule exactly once, nothing else
@@ -843,6 +864,60 @@ int main(int argc, char** argv) {
   bench.send(join({text("an1"), filler(5)}), true, 1066, 3);
   bench.drain("directed");
 
+  // Every parse and flow flag of the end record, on packets that would fire rule 0
+  std::printf("parse and flow flags\n");
+  bench.end_flags_sent = 0;
+  {
+    auto udp = [&]() { return bench.make_frame(text("hello"), false, 0, 1); };
+
+    // Flag a MAC error
+    bench.send_frame(udp(), true);
+
+    // Claim eight bytes past the frame end
+    std::vector<uint8_t> frame = udp();
+    frame[17] += 8;
+    bench.send_frame(frame);
+
+    // Shorten the IP header, then the TCP header, below 20 bytes
+    frame = udp();
+    frame[14] = 0x44;
+    bench.send_frame(frame);
+    frame = bench.make_frame(text("hello"), true, 500, 5);
+    frame[46] = 0x40;
+    bench.send_frame(frame);
+
+    // Send a first fragment and a later one
+    frame = udp();
+    frame[20] = 0x20;
+    bench.send_frame(frame);
+    frame = udp();
+    frame[21] = 0x10;
+    bench.send_frame(frame);
+
+    // Change the EtherType to ARP, then the protocol to ICMP
+    frame = udp();
+    frame[13] = 0x06;
+    bench.send_frame(frame);
+    frame = udp();
+    frame[23] = 1;
+    bench.send_frame(frame);
+
+    // Turn inspection off for one packet
+    bench.model_.set_ctrl(false, true);
+    bench.send_frame(udp());
+    bench.model_.set_ctrl(true, true);
+
+    // Open a flow, skip ahead, repeat a segment and fail a context read
+    bench.send(filler(4), true, 7000, 7, 0x02);
+    bench.send(text("hello"), true, 7005, 7);
+    bench.send(text("hello"), true, 9000, 7);
+    bench.send(text("hello"), true, 9000, 7);
+    bench.send_frame(bench.make_frame(text("hello"), true, 9005, 7), false, true);
+    bench.send(text("hello"), true, 9010, 7);
+  }
+  bench.drain("flags");
+  bench.check((bench.end_flags_sent & 0x3FF) == 0x3FF, "a parse or flow flag never sent");
+
   // A packet without events, its verdict taken at once
   std::printf("verdict latency\n");
   bench.verdict_ready_percent = 100;
@@ -922,6 +997,15 @@ int main(int argc, char** argv) {
   bench.short_lag = 0;
   bench.input_valid_percent = 100;
   bench.check(bench.most_verified_ahead >= 2, "verified stream never ran ahead of the short stream");
+
+  // The last short events of a packet on its end marker
+  std::printf("short events on the end marker\n");
+  bench.end_events_percent = 60;
+  for (int n = 0; n < 80; ++n) mixed(n);
+  bench.drain("events on end");
+  bench.end_events_percent = 0;
+  std::printf("  %" PRIu64 " end markers carried events\n", bench.end_markers_with_events);
+  bench.check(bench.end_markers_with_events >= 10, "too few end markers carried events");
 
   // Long packets that hit at every offset while their short events are held
   std::printf("every offset hits, short stream held\n");

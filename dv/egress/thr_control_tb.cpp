@@ -24,6 +24,9 @@ const thr::Build kBuild = thr::Build::small_build();
 const thr::Build kBuild = thr::Build::large();
 #endif
 
+// Event slots of one verifier lane in a confirmed-event beat
+constexpr int kLaneEvents = 5;
+
 // Register map
 const uint16_t kId = 0x000;
 const uint16_t kVersion = 0x004;
@@ -859,7 +862,7 @@ void test_counters(Bench& bench) {
     events.bytes = events.leave || bench.random(0, 1) ? uint32_t(bench.random(1, kBuild.beat_bytes)) : 0;
     for (auto& count : events.candidates) count = uint32_t(bench.random(0, kBuild.lanes));
     events.short_events = uint32_t(bench.random(0, 4));
-    events.confirmed = uint32_t(bench.random(0, 4 * kBuild.lanes));
+    events.confirmed = uint32_t(bench.random(0, kLaneEvents * kBuild.lanes));
     events.hit = bench.random(0, 1);
     events.miss = !events.hit && bench.random(0, 1);
     events.read_error = bench.random(0, 9) == 0;

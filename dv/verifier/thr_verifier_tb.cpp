@@ -33,7 +33,7 @@ constexpr int kLanes = 4;
 constexpr int kWindow[3] = {4, 8, 16};
 constexpr int kMaxString = 64;
 constexpr int kPosW = 14;
-constexpr int kEvents = 4 * kLanes;
+constexpr int kEvents = 5 * kLanes;
 constexpr int kBucketEntries = 5;
 constexpr int kLongestGroup = 8 * kBucketEntries;
 constexpr uint64_t kWatchdog = 20000;
@@ -969,12 +969,11 @@ int main(int argc, char** argv) {
     report("every offset hits, groups of " + std::to_string(group), ok, error);
   }
 
-  // Groups of five in one bucket: one read a candidate when one member
-  // confirms. When all five confirm, the merge sends each dispatch beat in two
-  // cycles. A class-2 group of 32 walks seven buckets a candidate, and since
-  // a queue beat leaves only when every lane has taken its candidate, each
-  // dispatch beat costs its slowest lane. Both miss the budget and are
-  // checked against their expected cost.
+  // Groups of five in one bucket: one read a candidate, whether one member or
+  // all five confirm. A class-2 group of 32 walks seven buckets a candidate,
+  // and since a queue beat leaves only when every lane has taken its
+  // candidate, each dispatch beat costs its slowest lane. That case misses
+  // the budget and is checked against its expected cost.
   struct Case {
     const char* name;
     thr::RuleSet set;
@@ -983,7 +982,7 @@ int main(int argc, char** argv) {
   };
   std::vector<Case> cases = {
       {"groups of five, one member confirming", all_a_five_set(false), 1, true},
-      {"nested groups of five", all_a_five_set(true), 1, false},
+      {"nested groups of five", all_a_five_set(true), 1, true},
       {"class-2 group of 32", all_a_long_set(32), 7, false},
   };
   for (Case& item : cases) {
@@ -995,8 +994,7 @@ int main(int argc, char** argv) {
       refs[0].load(item.set, tables);
       auto beats = every_offset(bench, 0, 4, 1500, true, pkt_num);
 
-      // Cost each dispatch beat at its slowest lane, and at two merge cycles
-      // when a candidate confirms a whole bucket of five
+      // Cost each dispatch beat at its slowest lane
       double cycles = 0, candidates = 0;
       for (const Beat& beat : beats) {
         if (beat.is_end) continue;
@@ -1005,7 +1003,6 @@ int main(int argc, char** argv) {
           if (!beat.valid[lane]) continue;
           candidates++;
           if (beat.cands[lane].cls == 2) cost = std::max(cost, item.class2_reads);
-          if (refs[0].expect(beat.cands[lane]).size() == kBucketEntries) cost = std::max(cost, 2);
         }
         cycles += cost;
       }

@@ -27,6 +27,7 @@ module thr_correlator_filter
 
   localparam int VEC_DEPTH = 32;
   localparam int VEC_COUNT_W = $clog2(VEC_DEPTH + 1);
+  localparam int MARK_LEAVES = 1 << $clog2(FILTER_PORTS);
 
   logic                                                 accept;
   logic                                                 skip;
@@ -52,6 +53,7 @@ module thr_correlator_filter
   logic          [ FILTER_PORTS-1:0]                    f1_event_valid_r;
   string_event_t [ FILTER_PORTS-1:0]                    f1_events_r;
   logic          [ FILTER_PORTS-1:0]                    f1_qualified;
+  logic          [ FILTER_PORTS-1:0][ FILTER_PORTS-1:0] f1_earlier;
   logic          [ FILTER_PORTS-1:0]                    f1_beaten;
   logic          [ FILTER_PORTS-1:0]                    f1_below_hi;
 
@@ -63,6 +65,8 @@ module thr_correlator_filter
   string_event_t [ FILTER_PORTS-1:0]                    f2_events_r;
   logic          [ FILTER_PORTS-1:0]                    f2_first;
 
+  logic          [ FILTER_PORTS-1:0][BLOOM_STRINGS-1:0] port_mark;
+  logic          [2*MARK_LEAVES-2:0][BLOOM_STRINGS-1:0] mark_tree;
   logic          [BLOOM_STRINGS-1:0]                    done_r;
   logic          [BLOOM_STRINGS-1:0]                    done_nxt;
 
@@ -214,19 +218,22 @@ module thr_correlator_filter
     end
   end
 
-  // Drop an event when an earlier occurrence of its string qualifies in the same beat
+  // Find the earlier occurrences of each event's string in the same beat
   always_comb begin
     for (int port = 0; port < FILTER_PORTS; port++) begin
-      f1_beaten[port] = 1'b0;
       for (int other = 0; other < FILTER_PORTS; other++) begin
-        if (other != port && f1_qualified[other]
+        f1_earlier[port][other] = other != port
             && f1_events_r[other].string_id == f1_events_r[port].string_id
             && (f1_events_r[other].end_pos < f1_events_r[port].end_pos
-                || (f1_events_r[other].end_pos == f1_events_r[port].end_pos
-                    && other < port))) begin
-          f1_beaten[port] = 1'b1;
-        end
+                || (f1_events_r[other].end_pos == f1_events_r[port].end_pos && other < port));
       end
+    end
+  end
+
+  // Drop an event when an earlier occurrence qualifies
+  always_comb begin
+    for (int port = 0; port < FILTER_PORTS; port++) begin
+      f1_beaten[port] = |(f1_earlier[port] & f1_qualified);
     end
   end
 
@@ -249,20 +256,38 @@ module thr_correlator_filter
     end
   end
 
-  // Pass the first qualifying occurrence, mark its string done
+  // Pass the first qualifying occurrence
   always_comb begin
-    done_nxt = done_r;
     for (int port = 0; port < FILTER_PORTS; port++) begin
       f2_first[port] = f2_valid_r && f2_candidate_r[port]
                     && !done_r[BLOOM_ID_W'(f2_events_r[port].string_id)];
-      if (f2_first[port]) begin
-        done_nxt[BLOOM_ID_W'(f2_events_r[port].string_id)] = 1'b1;
-      end
-    end
-    if (f2_valid_r && f2_end_r) begin
-      done_nxt = '0;
     end
   end
+
+  // Decode the string of every qualifying event. A string already done is marked
+  // again, which keeps the done read out of the update path.
+  always_comb begin
+    for (int port = 0; port < FILTER_PORTS; port++) begin
+      port_mark[port] = '0;
+      port_mark[port][BLOOM_ID_W'(f2_events_r[port].string_id)] = f2_valid_r && f2_candidate_r[port];
+    end
+  end
+
+  // OR the marks of all ports in a balanced tree, leaves last
+  for (genvar leaf = 0; leaf < MARK_LEAVES; leaf++) begin : g_leaf
+    if (leaf < FILTER_PORTS) begin : g_port
+      assign mark_tree[MARK_LEAVES-1+leaf] = port_mark[leaf];
+    end else begin : g_pad
+      assign mark_tree[MARK_LEAVES-1+leaf] = '0;
+    end
+  end
+
+  for (genvar node = 0; node < MARK_LEAVES - 1; node++) begin : g_node
+    assign mark_tree[node] = mark_tree[2*node+1] | mark_tree[2*node+2];
+  end
+
+  // Mark the strings done, clear them at the end of the packet
+  assign done_nxt = (f2_valid_r && f2_end_r) ? '0 : done_r | mark_tree[0];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -276,9 +276,7 @@ module thr_verifier
   always_comb begin
     confirmed_count_nxt = '0;
     if (o_verified_valid && i_verified_ready && !o_verified.is_end) begin
-      for (int event_slot = 0; event_slot < VERIFIED_EVENTS_PER_BEAT; event_slot++) begin
-        confirmed_count_nxt = confirmed_count_nxt + CONFIRM_COUNT_W'(o_verified.valid[event_slot]);
-      end
+      confirmed_count_nxt = CONFIRM_COUNT_W'($countones(o_verified.valid));
     end
   end
 

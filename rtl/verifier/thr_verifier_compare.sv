@@ -38,6 +38,9 @@ module thr_verifier_compare
   logic                                                 read_link_r;
 
   // Compare stage
+  logic        [BUCKET_ENTRIES-1:0][    MAX_STRING-1:0] byte_equal;
+  logic        [BUCKET_ENTRIES-1:0][    MAX_STRING-1:0] byte_used;
+  logic        [    WINDOW_MAX-1:0]                     window_used;
   logic        [BUCKET_ENTRIES-1:0][COMPARE_GROUPS-1:0] group_equal;
   logic        [BUCKET_ENTRIES-1:0]                     window_equal;
   logic        [BUCKET_ENTRIES-1:0]                     bounds_ok;
@@ -86,31 +89,36 @@ module thr_verifier_compare
     end
   end
 
-  // Compare every entry byte by byte, ignoring bytes past its length
+  // Compare every entry byte by byte
+  always_comb begin
+    for (int e = 0; e < BUCKET_ENTRIES; e++) begin
+      for (int j = 0; j < MAX_STRING; j++) begin
+        byte_equal[e][j] = i_bytes[e][8*j+:8] == read_cand_r.bytes[8*j+:8];
+        byte_used[e][j]  = STRING_LEN_W'(j) < i_heads[e].length;
+      end
+    end
+  end
+
+  // Reduce the bytes inside the length, eight at a time
   always_comb begin
     for (int e = 0; e < BUCKET_ENTRIES; e++) begin
       for (int g = 0; g < COMPARE_GROUPS; g++) begin
-        group_equal[e][g] = 1'b1;
-        for (int j = 8 * g; j < 8 * g + 8; j++) begin
-          if (STRING_LEN_W'(j) < i_heads[e].length
-              && i_bytes[e][8*j+:8] != read_cand_r.bytes[8*j+:8]) begin
-            group_equal[e][g] = 1'b0;
-          end
-        end
+        group_equal[e][g] = &(byte_equal[e][8*g+:8] | ~byte_used[e][8*g+:8]);
       end
+    end
+  end
+
+  // Mark the window bytes of the candidate's class
+  always_comb begin
+    for (int j = 0; j < WINDOW_MAX; j++) begin
+      window_used[j] = j < (4 << read_cand_r.bloom_class);
     end
   end
 
   // Compare the window of the candidate's class
   always_comb begin
     for (int e = 0; e < BUCKET_ENTRIES; e++) begin
-      window_equal[e] = 1'b1;
-      for (int j = 0; j < WINDOW_MAX; j++) begin
-        if (j < (4 << read_cand_r.bloom_class)
-            && i_bytes[e][8*j+:8] != read_cand_r.bytes[8*j+:8]) begin
-          window_equal[e] = 1'b0;
-        end
-      end
+      window_equal[e] = &(byte_equal[e][WINDOW_MAX-1:0] | ~window_used);
     end
   end
 

@@ -29,17 +29,22 @@ module thr_verifier_hash
   // Pick the seeds of the candidate's bank
   assign seeds = i_seeds[i_cand.bank];
 
-  // XOR the seed rows of each four-byte group of every class
-  always_comb begin
-    partial = '0;
-    for (int c = 0; c < BLOOM_CLASSES; c++) begin
-      for (int h = 0; h < VERIFY_HASHES; h++) begin
-        for (int j = 0; j < window_bytes(c); j++) begin
-          for (int b = 0; b < 8; b++) begin
-            if (i_cand.bytes[8*j+b]) begin
-              partial[h][group_base(c)+j/GROUP_BYTES] ^= seeds[h][seed_base(c)+8*j+b];
-            end
+  // XOR the seed rows of each four-byte group of every class. Each hash bit is
+  // the parity of the group's bits ANDed with one column of seed bits, which
+  // maps to a balanced XOR tree rather than a chain of one stage per bit.
+  for (genvar c = 0; c < BLOOM_CLASSES; c++) begin : g_class
+    for (genvar h = 0; h < VERIFY_HASHES; h++) begin : g_hash
+      for (genvar g = 0; g < window_bytes(c) / GROUP_BYTES; g++) begin : g_group
+        localparam int GROUP_LSB = 8 * GROUP_BYTES * g;
+
+        for (genvar k = 0; k < BUCKET_W; k++) begin : g_bit
+          logic [8*GROUP_BYTES-1:0] column;
+
+          for (genvar r = 0; r < 8 * GROUP_BYTES; r++) begin : g_row
+            assign column[r] = seeds[h][seed_base(c)+GROUP_LSB+r][k];
           end
+
+          assign partial[h][group_base(c)+g][k] = ^(i_cand.bytes[GROUP_LSB+:8*GROUP_BYTES] & column);
         end
       end
     end

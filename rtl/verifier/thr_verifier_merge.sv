@@ -21,10 +21,6 @@ module thr_verifier_merge
 );
 
   localparam int ORDER_COUNT_W = $clog2(ORDER_DEPTH + 1);
-  localparam int EXTRA = BUCKET_ENTRIES - LANE_EVENTS;
-
-  typedef logic [LANE_EVENTS-1:0] lane_valid_t;
-  typedef string_event_t [LANE_EVENTS-1:0] lane_events_t;
 
   logic                               head_valid;
   order_t                             head;
@@ -36,12 +32,6 @@ module thr_verifier_merge
   logic                               results_ready;
   logic                               out_ready;
   logic                               fire;
-  logic                               split;
-  logic                               spill_r;
-  lane_valid_t    [        LANES-1:0] packed_valid;
-  lane_events_t   [        LANES-1:0] packed_events;
-  logic           [        LANES-1:0] placed;
-  logic           [        LANES-1:0] overflow;
   verified_beat_t                     beat;
   logic           [ORDER_COUNT_W-1:0] order_count;
 
@@ -71,47 +61,15 @@ module thr_verifier_merge
     end
   end
 
-  // Move the last entry's event into a free slot of its lane. A lane that
-  // confirmed every entry of its bucket keeps the last event for a second beat.
-  always_comb begin
-    for (int lane = 0; lane < LANES; lane++) begin
-      placed[lane] = 1'b0;
-      for (int e = 0; e < LANE_EVENTS; e++) begin
-        packed_valid[lane][e]  = i_result[lane].valid[e];
-        packed_events[lane][e] = i_result[lane].events[e];
-      end
-      if (EXTRA > 0) begin
-        for (int e = 0; e < LANE_EVENTS; e++) begin
-          if (i_result[lane].valid[BUCKET_ENTRIES-1] && !placed[lane] && !i_result[lane].valid[e]) begin
-            packed_valid[lane][e]  = 1'b1;
-            packed_events[lane][e] = i_result[lane].events[BUCKET_ENTRIES-1];
-            placed[lane]           = 1'b1;
-          end
-        end
-      end
-      overflow[lane] = EXTRA > 0 && i_result[lane].valid[BUCKET_ENTRIES-1] && !placed[lane];
-    end
-  end
-
-  // Send a beat with a kept event in two cycles and pop the lanes after the second
-  assign split = fire && !head.is_end && !spill_r && (waiting & overflow) != '0;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      spill_r <= 1'b0;
-    end else if (fire) begin
-      spill_r <= split;
-    end
-  end
-
-  assign o_result_ready = (fire && !head.is_end && !split) ? waiting : '0;
-  assign head_pop = fire && !split && (head.is_end || (waiting & ~finished) == '0);
+  // Pop the lanes with the beat, and the head once every lane has its last result
+  assign o_result_ready = (fire && !head.is_end) ? waiting : '0;
+  assign head_pop = fire && (head.is_end || (waiting & ~finished) == '0);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       started_r   <= 1'b0;
       remaining_r <= '0;
-    end else if (fire && !head.is_end && !split) begin
+    end else if (fire && !head.is_end) begin
       started_r   <= !head_pop;
       remaining_r <= waiting & ~finished;
     end
@@ -125,14 +83,9 @@ module thr_verifier_merge
     if (!head.is_end) begin
       beat.bank = head.bank;
       for (int lane = 0; lane < LANES; lane++) begin
-        if (spill_r) begin
-          beat.valid[lane*LANE_EVENTS]  = waiting[lane] && overflow[lane];
-          beat.events[lane*LANE_EVENTS] = i_result[lane].events[BUCKET_ENTRIES-1];
-        end else begin
-          for (int e = 0; e < LANE_EVENTS; e++) begin
-            beat.valid[lane*LANE_EVENTS+e]  = waiting[lane] && packed_valid[lane][e];
-            beat.events[lane*LANE_EVENTS+e] = packed_events[lane][e];
-          end
+        for (int e = 0; e < LANE_EVENTS; e++) begin
+          beat.valid[lane*LANE_EVENTS+e]  = waiting[lane] && i_result[lane].valid[e];
+          beat.events[lane*LANE_EVENTS+e] = i_result[lane].events[e];
         end
       end
     end
@@ -169,13 +122,9 @@ module thr_verifier_merge
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (o_result_ready & ~i_result_valid) == '0);
 
-  a_spill_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    spill_r |-> head_valid && !head.is_end && (waiting & overflow) != '0);
-
   a_entries_fit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    BUCKET_ENTRIES <= LANE_EVENTS + 1 && BUCKET_ENTRIES >= LANE_EVENTS);
+    LANE_EVENTS == BUCKET_ENTRIES);
 
   a_output_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
