@@ -110,13 +110,12 @@ test could reach but does not is never excluded, and it stays visible in the fig
 Results
 ^^^^^^^
 
-The figures below are line and branch points as ``verilator_coverage`` counts them,
-from the unit testbenches of both builds. They were taken before the two exclusions
-were added, so every miss of ``prim`` is a line of ``pick_plan``. The flow figures are
-newer and come from ``make coverage`` on the flow manager as it is now, which has more
-lines than before. The matcher and correlator testbenches and the top-level tests have
-not yet been run instrumented to the end, so their figures and the total of the whole
-RTL are still open.
+The figures below come from one ``make coverage`` run of every unit testbench and the
+top-level tests of both builds at seed 1, which took 2 hours 4 minutes on a shared
+8-core machine. It ran on the RTL before the five event slots per verifier lane, the
+packed short-event stream, the flattened verifier hash and the rule that an empty
+in-order segment does not commit, so it does not cover those changes. The report
+merges both builds.
 
 .. list-table::
    :header-rows: 1
@@ -125,26 +124,43 @@ RTL are still open.
      - Lines
      - Branches
    * - prim
-     - 366 of 489 (74.8%)
-     - 902 of 1,066 (84.6%)
+     - 551 of 551 (100%)
+     - 1,326 of 1,326 (100%)
    * - parser
-     - 92 of 92 (100%)
-     - 109 of 110 (99.1%)
+     - 87 of 87 (100%)
+     - 106 of 106 (100%)
    * - classifier
-     - 44 of 44 (100%)
-     - 58 of 58 (100%)
+     - 31 of 31 (100%)
+     - 34 of 34 (100%)
    * - flow
-     - 95 of 102 (93.1%)
-     - 176 of 178 (98.9%)
+     - 95 of 95 (100%)
+     - 176 of 176 (100%)
+   * - matcher
+     - 147 of 147 (100%)
+     - 244 of 244 (100%)
    * - verifier
-     - 109 of 110 (99.1%)
-     - 139 of 146 (95.2%)
+     - 144 of 145 (99.3%)
+     - 225 of 232 (97.0%)
+   * - correlator
+     - 230 of 230 (100%)
+     - 372 of 372 (100%)
    * - egress
-     - 25 of 25 (100%)
-     - 58 of 58 (100%)
+     - 14 of 14 (100%)
+     - 32 of 32 (100%)
    * - control
-     - 59 of 60 (98.3%)
+     - 59 of 59 (100%)
      - 76 of 76 (100%)
+   * - Total
+     - 1,358 of 1,359 (99.9%)
+     - 2,591 of 2,598 (99.7%)
+
+The verifier's misses were the counter behind the assertion ``a_offered_soon``, now
+excluded, and the constant branch of the merge that the five event slots removed.
+``thr_top`` holds only instances and assignments and has no points, so the report names
+it and leaves it out. 43 of the 44 cover points were hit. The run failed on
+``c_verdict_fifo_full``, which the egress testbench now hits (phases
+``verdict_queue_full`` and ``verdict_queue_full_random``, 5,897 hits in the large build
+and 5,890 in the small one).
 
 Cover points
 ------------
@@ -254,6 +270,62 @@ before, so that some low read is answered in every cycle within 16 of a carry. T
 fails if one of those cycles has none. An instrumented run of ``make test-egress`` hits
 ``c_counter_snapshot_carry`` once in each build.
 
+Context image check
+^^^^^^^^^^^^^^^^^^^
+
+After every top-level test the testbench pushes every context out of the cache with
+fresh flows, twice as many as the cache holds and 64 more, and compares the context
+memory with the model field by field, as the Context layout section of the interface
+specification lays them out. Tail bytes beyond the valid length must be zero. The tail
+hit vector is judged by the generation stamped in bytes 44 to 47. The model computes the
+vector from the expected tail under the Bloom tables and H3 seeds of that generation, so
+bits that do not follow their own stamp fail even where the stamp is wrong as well. The
+model keeps a generation's tables from its swap until the first swap at which no context
+carries its number, and a stamp whose tables it no longer holds fails.
+
+``random_long`` and ``random_soak`` also compare each write-back of an index that has no
+packet queued or inside the block. ``random_soak`` sends 50,000 frames, and you can run
+it shorter by passing ``+soak_frames=N`` to ``Vthr_top`` directly.
+
+``swap_tail_positions`` flushes and compares after each of its four passes, so that the
+next pass reads its contexts back from memory. Before each flush every flow sends a
+segment that leaves the first window of its string in the tail (starts -6, -14 and -40),
+so the vectors hold set bits under the generations that load the strings. The last pass puts a pure ACK between each swap and P1. The test
+ends on a swap from a generation without the strings to one with them, followed by a
+pure ACK on every flow, which must leave each image as it was. A pure ACK that stamped
+the new generation would fail on the vector bits as well as on the stamp.
+
+Every offset hits
+^^^^^^^^^^^^^^^^^
+
+The three ``perf_all_hits`` tests send back-to-back segments of one repeated byte on four
+warm flows, so every offset of every Bloom class hits, and check the rate against 4% of
+line rate (at most 27 cycles per beat). They differ in what the hit windows lead into.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Hit windows lead into
+     - Frames
+   * - ``perf_all_hits``
+     - Prefix groups of four nested strings
+     - 1,514 bytes
+   * - ``perf_all_hits_chain``
+     - Eight-bucket chains of 40 strings
+     - 512 bytes
+   * - ``perf_all_hits_nested``
+     - Groups of five in one bucket without a link, nested in classes 1 and 2 (8, 10,
+       12, 14 and 15 bytes, 16, 28, 40, 52 and 64 bytes)
+     - 1,514 bytes
+
+Class 0 has only four lengths (4 to 7 bytes), so the fifth member of its group in
+``perf_all_hits_nested`` leaves the repeated byte after the window. The test fails when
+the table builder has placed a group anywhere but in one bucket without a link, and when
+the model does not see 14 Bloom-class events in every packet. Every test has one rule
+for each string and 16 rules of two to four strings of the repeated byte, and every
+verdict and match record is compared with the model.
+
 Requirements
 ------------
 
@@ -339,8 +411,9 @@ behind it they exercised.
      - ``make test-matcher``
      - None, the test measures the rate
    * - Above 4% of line rate when every offset hits, with no missed or false alert
-     - ``make test-matcher``, ``make test-verifier``
-     - ``c_candidate_queue_full``
+     - ``make test-matcher``, ``make test-verifier``, top-level ``perf_all_hits``,
+       ``perf_all_hits_chain`` and ``perf_all_hits_nested``
+     - ``c_candidate_queue_full``, ``c_strings_nested``
    * - A 64-byte packet leaves within 48 cycles
      - Top-level ``latency_64``
      - None
@@ -365,15 +438,21 @@ Corner cases
      - ``c_string_crosses_segment_and_beat``
    * - Nested and overlapping strings
      - ``make test-verifier`` (nested groups of 4, 5, 8, 9, 16 and 17 'A's), top-level
-       ``rules_basic`` case ``flow_nested``
+       ``rules_basic`` case ``flow_nested``, top-level ``perf_all_hits_nested`` (five
+       nested strings of one start in one bucket at every offset)
      - ``c_strings_nested``, ``c_strings_overlapping``
    * - Back-to-back segments of one flow while its context read is outstanding
      - Flow scenarios ``review 2 fill`` and ``F, G, F``, top-level ``rules_basic``
        case ``flow_segments``
      - ``c_flow_hit_while_filling``
    * - A swap between two segments of one flow
-     - Top-level ``swap_straddle``, matcher test ``swaps``
+     - Top-level ``swap_straddle``, ``swap_tail_positions``, matcher test ``swaps``
      - ``c_swap_rebuild``
+   * - A pure ACK (in order, length 0, no FIN) after a swap, which keeps the old
+       generation's stamp and vector bits
+     - Top-level ``swap_tail_positions`` (pass 3 and its last step), ``random_long``,
+       ``make test-model`` (tail hit vector bits)
+     - ``c_seq_row4_in_order``, ``c_swap_rebuild``
    * - Non-first IPv4 fragments
      - ``make test-parser`` and top-level ``parser_cases`` (case ``parse_ipv4``, first,
        middle and last fragments)
@@ -571,12 +650,14 @@ lives in ``build/ccache``.
 Known gaps
 ----------
 
-- ``c_verdict_fifo_full`` is never hit by the egress testbench. The top-level test
-  ``verdict_fifo_full`` is written to hit it, and its hit is confirmed only by an
-  instrumented run of the top level.
+- The top-level test ``verdict_fifo_full`` does not fill the verdict FIFO. Ingress takes
+  514 frames in both builds at seed 1, too few for 512 verdicts to wait, so the point is
+  hit only by the egress testbench.
+- ``c_flow_read_waits_slot`` is hit only in the small build, and the wrap of the flow
+  manager's victim search past the clock hand only in the small build.
 - No top-level test can reach ``c_counter_snapshot_carry`` in reasonable time, as
   described under Cover points. Only the control testbench hits it.
-- The figures of the matcher and correlator and of the top-level tests are not
-  measured yet, so the 90% check of the whole RTL has not been passed.
+- The coverage figures were taken on the RTL before this release's last changes to the
+  verifier, the matcher's short-event stream and the flow manager's commit rule.
 - The exclusions name line ranges, so an edit of ``thr_ram_1p.sv`` or
   ``thr_ram_1r1w.sv`` above ``pick_plan`` needs the ranges moved with it.

@@ -82,6 +82,12 @@ for unit in $units; do
     top) pattern='rtl/thr_[a-z_]*\.sv' ;;
     *) pattern="rtl/$unit/[a-z0-9_]*\\.sv" ;;
   esac
+
+  # Skip a unit whose files hold only instances and assignments, which carry no points
+  if ! grep -aqE $'\001f\002('"$pattern"')'$'\001' "$out/merged.dat"; then
+    echo "coverage: $unit has no line or branch points"
+    continue
+  fi
   summary "$unit" "$pattern" || below=$((below + 1))
 done
 summary total 'rtl/[a-z0-9_/]*\.sv' || fail "RTL total below $minimum% of lines or branches"

@@ -83,6 +83,7 @@ struct Phase {
   int verdict_delay_max;
   bool hold_egress;
   int reset_after;
+  int verdict_lead;
 };
 
 class Bench {
@@ -215,6 +216,14 @@ int Bench::run(const Phase& phase) {
   int verdicts_accepted = 0;
   int credits_returned = 0;
 
+  // Packets past their first ingress beat whose copy has not reached egress yet. Each
+  // holds a credit, and its verdict can arrive ahead of its copy.
+  int upstream_started = 0;
+  std::vector<uint64_t> upstream_cycle(phase.frames, 0);
+  long refused_cycles = 0;
+  int refused_run = 0;
+  int most_waiting_refused = 0;
+
   // Egress sink
   int sink_frame = 0;
   int sink_beat = 0;
@@ -250,10 +259,19 @@ int Bench::run(const Phase& phase) {
       break;
     }
 
+    // Start a packet upstream while a credit is free
+    if (phase.verdict_lead > 0 && upstream_started < phase.frames &&
+        upstream_started - credits_returned < kCredits &&
+        upstream_started - first_beats < phase.verdict_lead) {
+      upstream_cycle[upstream_started] = cycle_;
+      ++upstream_started;
+    }
+
     // Offer the next ingress beat
     if (!src_valid && src_frame < phase.frames) {
       const bool starting = src_beat == 0;
-      const bool credit = first_beats - credits_returned < kCredits;
+      const bool credit = phase.verdict_lead > 0 ? src_frame < upstream_started
+                                                 : first_beats - credits_returned < kCredits;
       if ((!starting || credit) && !chance(phase.gap_percent)) {
         src_valid = true;
         drive_beat(frames[src_frame], src_beat);
@@ -263,10 +281,14 @@ int Bench::run(const Phase& phase) {
 
     // Offer the next verdict a random time after its packet was seen
     if (!verdict_valid && verdict_next < phase.frames) {
-      const bool seen = phase.verdict_after_last ? verdict_next < last_beats
-                                                 : verdict_next < first_beats;
-      const uint64_t seen_cycle =
+      bool seen = phase.verdict_after_last ? verdict_next < last_beats
+                                           : verdict_next < first_beats;
+      uint64_t seen_cycle =
           phase.verdict_after_last ? last_cycle[verdict_next] : first_cycle[verdict_next];
+      if (phase.verdict_lead > 0) {
+        seen = verdict_next < upstream_started;
+        seen_cycle = upstream_cycle[verdict_next];
+      }
       if (seen && cycle_ >= seen_cycle + verdict_delay[verdict_next]) {
         verdict_valid = true;
         top_->i_verdict = frames[verdict_next].verdict;
@@ -294,10 +316,24 @@ int Bench::run(const Phase& phase) {
     if (beats_held > max_beats_held) max_beats_held = beats_held;
     if (pkts_held > max_pkts_held) max_pkts_held = pkts_held;
 
-    // The verdict queue always has room, and each verdict returns a credit
+    // The verdict queue has room while fewer than 512 verdicts wait, and each verdict
+    // returns a credit. The queue can fill only when verdicts lead their copies.
     const bool verdict_take = verdict_valid && top_->o_verdict_ready;
-    check(!verdict_valid || top_->o_verdict_ready, "verdict refused");
+    const int verdicts_waiting = verdicts_accepted - pkts_out;
+    if (verdict_valid && !top_->o_verdict_ready) {
+      check(phase.verdict_lead > 0, "verdict refused");
+      check(verdicts_waiting >= kBufferPackets,
+            "verdict refused with " + std::to_string(verdicts_waiting) + " verdicts waiting");
+      ++refused_cycles;
+      ++refused_run;
+      if (verdicts_waiting > most_waiting_refused) most_waiting_refused = verdicts_waiting;
+    } else {
+      refused_run = 0;
+    }
     check(bool(top_->o_credit_return) == verdict_take, "credit pulse differs from verdict");
+
+    // Sample the credit ahead of the edge, because the queue's ready can change with it
+    const bool credit_pulse = top_->o_credit_return;
 
     // Egress stability after a stall
     const bool out_valid = top_->o_m_axis_tvalid;
@@ -402,7 +438,7 @@ int Bench::run(const Phase& phase) {
       ++verdicts_accepted;
       ++verdict_next;
     }
-    if (top_->o_credit_return) ++credits_returned;
+    if (credit_pulse) ++credits_returned;
     if (out_take) {
       last_progress = cycle_;
       if (beats_out == 0) first_out_cycle = cycle_;
@@ -415,8 +451,12 @@ int Bench::run(const Phase& phase) {
       }
     }
 
-    // Release a held egress once ingress has stopped at a limit
-    if (holding && blocked_cycles >= 32 && verdict_next == first_beats && !verdict_valid) {
+    // Release a held egress once ingress has stopped at a limit, and once the verdict
+    // queue has stayed full when verdicts can lead their copies
+    const bool verdicts_settled = phase.verdict_lead > 0
+                                      ? refused_run >= 32
+                                      : verdict_next == first_beats && !verdict_valid;
+    if (holding && blocked_cycles >= 32 && verdicts_settled) {
       holding = false;
       window_left = beats_in - beats_out - 8;
       std::printf("  egress released with %ld beats and %d packets held\n", beats_in - beats_out,
@@ -439,6 +479,11 @@ int Bench::run(const Phase& phase) {
     std::snprintf(text, sizeof text, "%s: %ld beats in %ld cycles after release", phase.name.c_str(),
                   window_beats, window_cycles);
     note(text);
+  }
+  if (phase.verdict_lead > 0) {
+    check(refused_cycles > 0, "the verdict queue never filled");
+    std::printf("  verdicts refused in %ld cycles, with at most %d verdicts waiting\n",
+                refused_cycles, most_waiting_refused);
   }
   if (phase.lengths == Lengths::kFixed64 && phase.ready_percent == 100 && beats_out > 0) {
     const double span = double(last_out_cycle - first_out_cycle + 1);
@@ -467,16 +512,19 @@ int main(int argc, char** argv) {
   std::printf("thr_egress testbench, %s build, %d-byte beats, seed %u\n",
               kBuild.small ? "small" : "large", kBeatBytes, seed);
 
-  // Name, frames, lengths, gap %, ready %, verdict after last, delay, hold, reset after
+  // Name, frames, lengths, gap %, ready %, verdict after last, delay, hold, reset after,
+  // verdict lead
   const std::vector<Phase> phases = {
-      {"reset_in_traffic", 400, Lengths::kRandom, 10, 60, true, 40, false, 4000},
-      {"random", 1200, Lengths::kRandom, 20, 70, true, 200, false, 0},
-      {"random_early_verdict", 800, Lengths::kRandom, 5, 50, false, 60, false, 0},
-      {"stream64_backpressure", 3000, Lengths::kFixed64, 0, 60, true, 30, false, 0},
-      {"stream64_full_rate", 4000, Lengths::kFixed64, 0, 100, true, 10, false, 0},
-      {"beat_limit", 40, Lengths::kJumbo, 0, 100, false, 0, true, 0},
-      {"packet_limit", 2000, Lengths::kOneBeat, 0, 100, false, 0, true, 0},
-      {"packet_limit_random", 3000, Lengths::kOneBeat, 30, 40, false, 20, false, 0},
+      {"reset_in_traffic", 400, Lengths::kRandom, 10, 60, true, 40, false, 4000, 0},
+      {"random", 1200, Lengths::kRandom, 20, 70, true, 200, false, 0, 0},
+      {"random_early_verdict", 800, Lengths::kRandom, 5, 50, false, 60, false, 0, 0},
+      {"stream64_backpressure", 3000, Lengths::kFixed64, 0, 60, true, 30, false, 0, 0},
+      {"stream64_full_rate", 4000, Lengths::kFixed64, 0, 100, true, 10, false, 0, 0},
+      {"beat_limit", 40, Lengths::kJumbo, 0, 100, false, 0, true, 0, 0},
+      {"packet_limit", 2000, Lengths::kOneBeat, 0, 100, false, 0, true, 0, 0},
+      {"packet_limit_random", 3000, Lengths::kOneBeat, 30, 40, false, 20, false, 0, 0},
+      {"verdict_queue_full", 1500, Lengths::kOneBeat, 0, 100, false, 0, true, 0, kCredits},
+      {"verdict_queue_full_random", 3000, Lengths::kOneBeat, 10, 30, false, 20, true, 0, kCredits},
   };
 
   Bench bench(seed);

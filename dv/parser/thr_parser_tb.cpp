@@ -356,6 +356,7 @@ class Bench {
     outstanding_ = 0;
     expected_.clear();
     frame_index_ = payload_index_ = class_index_ = flow_index_ = end_index_ = 0;
+    end_pending_peak_ = 0;
     beats_.clear();
     payload_bytes_.clear();
     payload_beats_ = 0;
@@ -441,6 +442,7 @@ class Bench {
       if (start && start_last_cycle) ++starts_adjacent;
       start_last_cycle = start;
       progress |= check_outputs();
+      end_pending_peak_ = std::max(end_pending_peak_, expected_.size() - end_index_);
 
       tick();
       ++cycles;
@@ -686,10 +688,13 @@ class Bench {
   size_t class_index_ = 0;
   size_t flow_index_ = 0;
   size_t end_index_ = 0;
+  size_t end_pending_peak_ = 0;
   std::vector<uint8_t> payload_bytes_;
   int payload_beats_ = 0;
 
  public:
+  size_t end_pending_peak() const { return end_pending_peak_; }
+
   void clear_counters() {
     frame_beats_total_ = 0;
     frame_packet_ = 0;
@@ -797,6 +802,19 @@ int main(int argc, char** argv) {
     std::printf("rate-64: %llu beats accepted in %llu cycles, %.4f beats per cycle\n",
                 static_cast<unsigned long long>(beats), static_cast<unsigned long long>(last - first + 1), rate);
     report(last - first + 1 == beats, "64-byte frames accepted at one beat per cycle");
+  }
+
+  // Hold end records back until every packet in flight waits for one
+  {
+    std::vector<Frame> frames;
+    for (int i = 0; i < 600; ++i) frames.push_back(i % 4 ? maker.sized(64) : maker.make());
+    restart();
+    Phase phase;
+    phase.name = "end-stalled";
+    phase.end_ready_percent = 2;
+    bench.run(phase, frames);
+    std::printf("end-stalled: at most %zu end records waiting\n", bench.end_pending_peak());
+    report(bench.end_pending_peak() == size_t(PKTS_IN_FLIGHT), "every end slot in use while end records wait");
   }
 
   // One-beat frames keep two cycles apart
