@@ -22,6 +22,16 @@ MACROS := $(wildcard syn/macros/*.sv)
 SIM_FLAGS := --binary --timing --assert --x-assign unique --x-initial unique \
 	--build-jobs 2 -Wno-fatal -Wno-lint -Wno-style
 
+# C++ compile of the Verilated test models. Each generated file is compiled on its own,
+# because GCC took far longer on the concatenated files than on their parts. GCC's
+# combine pass is turned off, because on the wide hash logic of the matcher it took most
+# of each compile for little speed, and for the same reason the top-level models, which
+# are compiled at -O2, go without partial redundancy elimination. Code that runs once is
+# compiled at -O0.
+MODEL_OPT := --output-groups 0 -CFLAGS -fdisable-rtl-combine
+UNIT_MODEL_OPT := $(MODEL_OPT) -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O2"
+TOP_MODEL_OPT := $(MODEL_OPT) -CFLAGS -fno-tree-pre -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O2"
+
 .PHONY: lint elab test test-prim test-prim-build format mutants model clean
 
 # Unit, model and top-level test recipes

@@ -75,8 +75,9 @@ run_one() {
   echo "mutants: $id $(cat "$dir/result")"
 }
 
-# Run the enabled rows, a few at a time
+# Read the enabled rows
 ids=()
+rows=()
 while IFS=$'\t' read -r id unit file line kind old new target; do
   case $id in '#'* | id | '') continue ;; esac
   if ! grep -qx "$unit" "$enabled"; then
@@ -84,11 +85,32 @@ while IFS=$'\t' read -r id unit file line kind old new target; do
     continue
   fi
   ids+=("$id")
+  rows+=("$id"$'\t'"$file"$'\t'"$line"$'\t'"$kind"$'\t'"$old"$'\t'"$new"$'\t'"$target")
+done < "$table"
+
+# Start the rows of the slowest testbenches first, so that no long build is left alone at
+# the end, and keep the table order otherwise
+slowest=${MUTANTS_SLOWEST:-test-matcher test-verifier test-flow test-correlator}
+rank() {
+  local position=0 name
+  for name in $slowest; do
+    [ "$name" = "$1" ] && { echo "$position"; return; }
+    position=$((position + 1))
+  done
+  echo "$position"
+}
+order=$(for i in "${!rows[@]}"; do
+  echo "$(rank "${rows[$i]##*$'\t'}") $i"
+done | sort -n -s -k1,1 | cut -d' ' -f2)
+
+# Run them, a few at a time
+for i in $order; do
+  IFS=$'\t' read -r id file line kind old new target <<< "${rows[$i]}"
   while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
     wait -n || true
   done
   run_one "$id" "$file" "$line" "$kind" "$old" "$new" "$target" &
-done < "$table"
+done
 wait
 
 # Count the results; a survivor passes only when it is waived with a reason

@@ -37,11 +37,15 @@ perf_context_miss 15 5
 perf_bloom_rate 9 12
 perf_all_hits 54 13
 perf_all_hits_chain 18 14
+perf_all_hits_nested 13 9
 swap_all_flows 73 12
 swap_tail_positions 7 4
 context_errors 4 1
 random_long 62 66
 verdict_fifo_full 3 1
+review_same_cycle_duplicates 150 35
+review_all_hits_distinct 170 20
+review_pure_acks_after_swap 195 37
 "
 
 test_time() {

@@ -327,9 +327,30 @@ void context_miss_runs(Bench& bench) {
 
 // Longest prefix group, eight buckets of five entries
 constexpr size_t kLongestGroup = 40;
+constexpr size_t kBucketEntries = 5;
 
-// Strings of one repeated byte, with prefix groups of four or eight-bucket chains on the hit windows
-thr::RuleSet all_hits_set(Bench& bench, uint8_t fill, bool long_chains) {
+// What the hit windows lead into
+enum class HitGroups { kFour, kChains, kNested };
+
+const char* hit_groups_text(HitGroups groups) {
+  switch (groups) {
+    case HitGroups::kFour:
+      return "prefix groups of four";
+    case HitGroups::kChains:
+      return "eight-bucket chains of 40 strings";
+    case HitGroups::kNested:
+      return "nested groups of five in one bucket";
+  }
+  return "";
+}
+
+bool all_fill(const std::vector<uint8_t>& bytes, uint8_t fill) {
+  return std::all_of(bytes.begin(), bytes.end(), [&](uint8_t byte) { return byte == fill; });
+}
+
+// Strings of one repeated byte, with prefix groups of four, eight-bucket chains or nested groups of
+// five on the hit windows
+thr::RuleSet all_hits_set(Bench& bench, uint8_t fill, HitGroups shape) {
   thr::RuleSet set;
   std::set<std::vector<uint8_t>> seen;
   auto add = [&](const std::vector<uint8_t>& bytes) {
@@ -345,14 +366,20 @@ thr::RuleSet all_hits_set(Bench& bench, uint8_t fill, bool long_chains) {
     return byte;
   };
   const int max_length[3] = {7, 15, 64};
+  const bool long_chains = shape == HitGroups::kChains;
 
   // Nested strings of the fill byte, short ones included
   for (int length = 1; length <= 3; ++length) add(std::vector<uint8_t>(length, fill));
   for (int cls = 0; cls < 3; ++cls) {
     std::vector<int> lengths;
-    if (!long_chains) {
+    if (shape == HitGroups::kFour) {
       const int four[3][4] = {{4, 5, 6, 7}, {8, 10, 12, 15}, {16, 24, 40, 64}};
       lengths.assign(four[cls], four[cls] + 4);
+    } else if (shape == HitGroups::kNested) {
+      const int five[3][5] = {{4, 5, 6, 7, 0}, {8, 10, 12, 14, 15}, {16, 28, 40, 52, 64}};
+      for (int length : five[cls]) {
+        if (length) lengths.push_back(length);
+      }
     } else {
       for (int length = kWindow[cls]; length <= max_length[cls] && lengths.size() < kLongestGroup; ++length) {
         lengths.push_back(length);
@@ -360,8 +387,17 @@ thr::RuleSet all_hits_set(Bench& bench, uint8_t fill, bool long_chains) {
     }
     for (int length : lengths) add(std::vector<uint8_t>(length, fill));
 
-    // Fill the hit window's chain to its eight buckets with strings that leave the fill byte
+    // Class 0 has only four nested lengths, so its fifth member leaves the fill byte after the window
     size_t group = lengths.size();
+    while (shape == HitGroups::kNested && group < kBucketEntries) {
+      std::vector<uint8_t> bytes(kWindow[cls], fill);
+      bytes.push_back(other_byte());
+      int length = kWindow[cls] + 1 + static_cast<int>(bench.draw() % (max_length[cls] - kWindow[cls]));
+      while (static_cast<int>(bytes.size()) < length) bytes.push_back(static_cast<uint8_t>(bench.draw()));
+      if (add(bytes)) ++group;
+    }
+
+    // Fill the hit window's chain to its eight buckets with strings that leave the fill byte
     while (long_chains && group < kLongestGroup) {
       int length = kWindow[cls] + 1 + static_cast<int>(bench.draw() % (max_length[cls] - kWindow[cls]));
       std::vector<uint8_t> bytes(kWindow[cls], fill);
@@ -371,12 +407,13 @@ thr::RuleSet all_hits_set(Bench& bench, uint8_t fill, bool long_chains) {
     }
   }
 
-  // Other prefix groups of four, and one eight-bucket chain, under windows the payload never holds
+  // Other prefix groups of four, and in the first two shapes one eight-bucket chain, under windows
+  // the payload never holds
   for (int cls = 0; cls < 3; ++cls) {
     for (int groups = 0; groups < 9; ++groups) {
       std::vector<uint8_t> window(kWindow[cls]);
       for (auto& byte : window) byte = other_byte();
-      size_t members = groups == 8 ? kLongestGroup : 4;
+      size_t members = groups == 8 && shape != HitGroups::kNested ? kLongestGroup : 4;
       for (size_t member = 0; member < members;) {
         std::vector<uint8_t> bytes = window;
         int length = kWindow[cls] + static_cast<int>(bench.draw() % (max_length[cls] - kWindow[cls] + 1));
@@ -393,10 +430,7 @@ thr::RuleSet all_hits_set(Bench& bench, uint8_t fill, bool long_chains) {
   }
   std::vector<uint32_t> fill_strings;
   for (uint32_t index = 0; index < set.strings.size(); ++index) {
-    const auto& bytes = set.strings[index].bytes;
-    if (std::all_of(bytes.begin(), bytes.end(), [&](uint8_t byte) { return byte == fill; })) {
-      fill_strings.push_back(index);
-    }
+    if (all_fill(set.strings[index].bytes, fill)) fill_strings.push_back(index);
   }
   for (int extra = 0; extra < 16; ++extra) {
     std::shuffle(fill_strings.begin(), fill_strings.end(), bench.rng());
@@ -409,12 +443,49 @@ thr::RuleSet all_hits_set(Bench& bench, uint8_t fill, bool long_chains) {
   return set;
 }
 
+// Fail unless every hit window's group sits whole in one bucket without a valid link
+void check_hit_buckets(Bench& bench, const thr::RuleSet& set, const thr::BuiltTables& built, uint8_t fill) {
+  for (int cls = 0; cls < 3; ++cls) {
+    std::set<uint32_t> members;
+    for (size_t index = 0; index < set.strings.size(); ++index) {
+      const std::vector<uint8_t>& bytes = set.strings[index].bytes;
+      uint32_t id = built.string_ids[index];
+      if (id / static_cast<uint32_t>(bench.build().class_strings) != static_cast<uint32_t>(cls)) continue;
+      if (all_fill(std::vector<uint8_t>(bytes.begin(), bytes.begin() + kWindow[cls]), fill)) members.insert(id);
+    }
+
+    // Find the buckets that hold the group and the links out of them
+    const uint32_t id_mask = 0xFFF;
+    std::set<uint32_t> buckets;
+    std::map<uint32_t, bool> linked;
+    for (const thr::TableEntry& entry : built.image) {
+      if (entry.table == thr::kTableSigBase + cls && (entry.words[0] & 1) &&
+          members.count((entry.words[0] >> 16) & id_mask)) {
+        buckets.insert(entry.index / kBucketEntries);
+      }
+      if (entry.table == thr::kTableLinkBase + cls) linked[entry.index] = entry.words[0] >> 31;
+    }
+    bool whole = members.size() == kBucketEntries && buckets.size() == 1 && !linked[*buckets.begin()];
+    bench.note("class " + std::to_string(cls) + ": " + std::to_string(members.size()) + " strings on the hit window in " +
+               std::to_string(buckets.size()) + " bucket(s)" +
+               (buckets.size() == 1 ? ", bucket " + std::to_string(*buckets.begin()) +
+                                          (linked[*buckets.begin()] ? " linked" : " without a link")
+                                    : std::string()));
+    if (!whole) throw TestFailure("the table builder did not place the class " + std::to_string(cls) +
+                                  " group of five in one bucket without a link");
+  }
+}
+
 // Segments of a few flows carrying only the fill byte, so every offset of every class hits
-void all_hits(Bench& bench, bool long_chains, int frames) {
+void all_hits(Bench& bench, HitGroups shape, int frames) {
   TestClock timer;
   uint8_t fill = static_cast<uint8_t>(bench.draw());
-  thr::RuleSet set = all_hits_set(bench, fill, long_chains);
-  perf_bring_up(bench, perf_image(bench, set), true);
+  thr::RuleSet set = all_hits_set(bench, fill, shape);
+  std::mt19937_64 table_rng(bench.table_seed);
+  thr::BuiltTables built = thr::build_tables(bench.build(), set, table_rng);
+  if (!built.ok) throw TestFailure("table builder refused the rule set: " + built.error);
+  if (shape == HitGroups::kNested) check_hit_buckets(bench, set, built, fill);
+  perf_bring_up(bench, built.image, true);
   std::vector<Flow> flows = make_flows(bench, 4);
 
   // Warm the flows with the fill byte so that the tails carry it too
@@ -424,12 +495,14 @@ void all_hits(Bench& bench, bool long_chains, int frames) {
   drain_reporting(bench);
   uint64_t rules_before = bench.totals().rules;
   uint64_t packets_before = bench.totals().packets;
+  uint64_t events_before = bench.totals().bloom_events;
   std::array<uint64_t, 3> candidates_before{};
   for (uint32_t cls = 0; cls < 3; ++cls) candidates_before[cls] = bench.read_counter(THR_CNT_CANDIDATES(cls));
+  uint64_t confirmed_before = bench.read_counter(THR_CNT_CONFIRMED);
 
   // Frames back to back. Chains cost each candidate up to eight lane cycles, so their
   // frames are kept short enough that one verdict comes well inside the watchdog.
-  const size_t frame_length = long_chains ? 512 : 1514;
+  const size_t frame_length = shape == HitGroups::kChains ? 512 : 1514;
   uint64_t bytes = 0;
   for (int i = 0; i < frames; ++i) {
     size_t flow = static_cast<size_t>(i) % flows.size();
@@ -454,16 +527,27 @@ void all_hits(Bench& bench, bool long_chains, int frames) {
     candidates += (cls ? ", " : "") +
                   std::to_string(bench.read_counter(THR_CNT_CANDIDATES(cls)) - candidates_before[cls]);
   }
-  figure(bench, std::string(long_chains ? "eight-bucket chains of 40 strings" : "prefix groups of four") +
-                    " on the hit windows: " + fixed(100 * share, 2) + "% of line rate (target above 4%), " +
-                    fixed(gbps, 2) + " Gb/s, " + fixed(cycles / payload_beats, 1) + " cycles per beat, " +
-                    std::to_string(bytes) + " bytes in " + std::to_string(cycles) + " cycles");
-  figure(bench, "candidates of classes 0, 1, 2: " + candidates + "; " +
-                    std::to_string(bench.totals().rules - rules_before) + " rules fired in " +
-                    std::to_string(bench.totals().packets - packets_before) + " packets, " +
-                    timer.text());
+  uint64_t confirmed = bench.read_counter(THR_CNT_CONFIRMED) - confirmed_before;
+  uint64_t events = bench.totals().bloom_events - events_before;
+  uint64_t packets = bench.totals().packets - packets_before;
+  figure(bench, std::string(hit_groups_text(shape)) + " on the hit windows: " + fixed(100 * share, 2) +
+                    "% of line rate (target above 4%), " + fixed(gbps, 2) + " Gb/s, " +
+                    fixed(cycles / payload_beats, 1) + " cycles per beat, " + std::to_string(bytes) + " bytes in " +
+                    std::to_string(cycles) + " cycles");
+  figure(bench, "candidates of classes 0, 1, 2: " + candidates + "; " + std::to_string(confirmed) +
+                    " strings confirmed, " + std::to_string(events) + " Bloom-class events and " +
+                    std::to_string(bench.totals().rules - rules_before) + " rules in the model over " +
+                    std::to_string(packets) + " packets, " + timer.text());
   bench.check(share > 0.04, "throughput " + fixed(100 * share, 2) + "% of line rate, target above 4%");
   bench.check(bench.totals().rules > rules_before, "no rule fired in the model");
+
+  // Every packet must see each nested string of the hit windows, four in class 0 and five in the others
+  if (shape == HitGroups::kNested) {
+    const uint64_t nested = 4 + 5 + 5;
+    bench.check(events == nested * packets, std::to_string(events) + " Bloom-class events in the model over " +
+                                                std::to_string(packets) + " packets, expected " +
+                                                std::to_string(nested) + " a packet");
+  }
 }
 
 // Bloom candidates per offset and class on random payload with full tables
@@ -514,9 +598,11 @@ void test_perf_short_bytes(Bench& bench) { full_rate_runs(bench, true); }
 
 void test_perf_context_miss(Bench& bench) { context_miss_runs(bench); }
 
-void test_perf_all_hits(Bench& bench) { all_hits(bench, false, bench.build().small ? 10 : 16); }
+void test_perf_all_hits(Bench& bench) { all_hits(bench, HitGroups::kFour, bench.build().small ? 10 : 16); }
 
-void test_perf_all_hits_chain(Bench& bench) { all_hits(bench, true, bench.build().small ? 8 : 12); }
+void test_perf_all_hits_chain(Bench& bench) { all_hits(bench, HitGroups::kChains, bench.build().small ? 8 : 12); }
+
+void test_perf_all_hits_nested(Bench& bench) { all_hits(bench, HitGroups::kNested, bench.build().small ? 10 : 16); }
 
 void test_perf_bloom_rate(Bench& bench) { bloom_rate(bench); }
 

@@ -19,6 +19,7 @@ void test_perf_short_bytes(Bench& bench);
 void test_perf_context_miss(Bench& bench);
 void test_perf_all_hits(Bench& bench);
 void test_perf_all_hits_chain(Bench& bench);
+void test_perf_all_hits_nested(Bench& bench);
 void test_perf_bloom_rate(Bench& bench);
 
 // Flow, swap and random tests
@@ -28,6 +29,11 @@ void test_context_errors(Bench& bench);
 void test_random_long(Bench& bench);
 void test_random_soak(Bench& bench);
 void check_context_image(Bench& bench);
+
+// Review tests
+void test_review_same_cycle_duplicates(Bench& bench);
+void test_review_all_hits_distinct(Bench& bench);
+void test_review_pure_acks_after_swap(Bench& bench);
 
 namespace {
 
@@ -1404,6 +1410,7 @@ const std::vector<Test>& tests() {
       {"perf_context_miss", test_perf_context_miss, 12000000},
       {"perf_all_hits", test_perf_all_hits, 6000000},
       {"perf_all_hits_chain", test_perf_all_hits_chain, 6000000},
+      {"perf_all_hits_nested", test_perf_all_hits_nested, 6000000},
       {"perf_bloom_rate", test_perf_bloom_rate, 8000000},
       {"swap_all_flows", test_swap_all_flows, 2000000},
       {"swap_tail_positions", test_swap_tail_positions, 4000000},
@@ -1411,6 +1418,9 @@ const std::vector<Test>& tests() {
       {"random_long", test_random_long, 8000000},
       {"verdict_fifo_full", test_verdict_fifo_full, 2000000},
       {"random_soak", test_random_soak, 400000000},
+      {"review_same_cycle_duplicates", test_review_same_cycle_duplicates, 6000000},
+      {"review_all_hits_distinct", test_review_all_hits_distinct, 8000000},
+      {"review_pure_acks_after_swap", test_review_pure_acks_after_swap, 4000000},
   };
   return list;
 }
