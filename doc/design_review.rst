@@ -204,12 +204,12 @@ to V3.
        bucket read confirms five strings, the verified beat has four event slots per
        lane, and every dispatch beat takes two merge cycles, 48 cycles per beat.
      - Throughput, below 4% of line rate
-     - A fifth event goes into a free slot of its lane, and the beat is split only
-       when a lane confirms all five. Five event slots per lane (20 large, 10 small)
-       would bring the case to 24 cycles, but widen the correlator's event filter, so
-       that change is not made yet and the case stays a known issue.
-     - Verifier testbench, ``nested groups of five``, checked against two merge cycles
-       per dispatch beat (48 cycles per beat).
+     - The confirmed-event beat has five event slots per lane (20 large, 10 small),
+       and the correlator's event filter takes all of them in one cycle (review finding
+       R1 below). An earlier fix that split the beat only when a lane confirmed all
+       five left the case at 48 cycles per beat.
+     - Verifier testbench, ``nested groups of five``, checked against 27 cycles per
+       beat (24.1 in both builds), and top-level ``perf_all_hits_nested``.
    * - V3. All-'A' payload and a class-2 prefix group of 32 strings. Every class-2
        candidate walks the group's seven buckets. A queue beat leaves only when every
        lane has taken its candidate, so each dispatch beat costs its slowest lane, 168
@@ -320,3 +320,126 @@ are numbered H1 to H5.
      - Port rule
      - None needed. Ready is low while reset is asserted, and an assertion checks it.
      - Classifier testbench, reset phases; assertion on the reset outputs.
+
+Closure code review
+-------------------
+
+A review of the code and figures of the closure work found the cases below. Findings
+are numbered R1 to R7.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 10 30 26
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1. Every offset hits and each hit window leads into five nested strings in one
+       bucket. One read confirms five strings, but the lane had four event slots, so
+       every dispatch beat took two merge cycles, 48 cycles per beat.
+     - Throughput, below 4% of line rate
+     - Five event slots per lane from the lane through the merge and the correlator's
+       event filter.
+     - Verifier testbench, ``nested groups of five`` (24.1 cycles per beat, at most 27),
+       and top-level ``perf_all_hits_nested`` (4.61% of line rate in both builds).
+   * - R2. The specification stated the every-offset target only for prefix groups that
+       sit in one bucket, which narrows the requirement.
+     - Target rewritten
+     - The Performance section states the target as required. The cost of a chain is
+       given in the Verifier tables section as the cost of prefix entry with five-entry
+       buckets.
+     - Top-level ``perf_all_hits_chain``, a listed known failure.
+   * - R3. ``thr_verifier_hash`` formed each partial hash with a conditional XOR per bit
+       in a loop, which the shorter ABC script maps as a chain of about 60 stages. It was
+       the worst path of the whole small build (-539.6 ps).
+     - Timing
+     - Each hash bit is the parity of the input bits ANDed with one seed column. The
+       byte compare of the verifier and the filter's same-beat and done-bit updates were
+       flattened the same way.
+     - ``make synth`` of ``thr_verifier_hash`` with the shorter script, -1,015.5 ps
+       before and +1,063.0 ps after (small build), and the verifier units.
+   * - R4. A swap, then an in-order segment of length 0 without FIN. The context came
+       back with its tail hit vector stamped with the new generation although the
+       sequence table says nothing changes.
+     - Stale vector after a swap
+     - Such a segment does not commit. The Context layout section now defines every
+       bit of the vector, its stamp and the tail bytes outside the valid length, and the
+       context image check compares all of them against the model under the stamped
+       generation's tables.
+     - Top-level ``random_long``, ``swap_tail_positions`` (with a pure ACK after a swap
+       on every flow), ``random_soak``, and the model's own test.
+   * - R5. The measured results mixed runs on three versions of the RTL.
+     - Figures not of the release
+     - Every figure of a release is measured on that release's RTL.
+     - The README's Measured results, which name each run.
+   * - R6. A layout run longer than a session is ended with it.
+     - Runs lost
+     - Units are laid out whole where their cells fit about three hours, and the large
+       units as their largest repeated submodule.
+     - ``make pnr``, as listed in the README.
+   * - R7. ``make coverage`` had never run to its end.
+     - Coverage not measured
+     - The instrumented top levels are built one at a time, and the run is started in
+       the background at a session's start.
+     - ``make coverage``, as listed in the README.
+
+Review of the closure changes
+-----------------------------
+
+Packing the matcher's short events four to a transfer with the end marker on the last
+one, five event slots per verifier lane, and the rule that an empty in-order segment
+does not commit were reviewed in the same way before their RTL was written. Findings are
+numbered S1 to S3, E1, E2 and T1.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 10 30 26
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - S1. Large build, short table of 64 one-byte strings, back-to-back 192-byte frames
+       of random payload. A packet has 26.7 short events, so even with any four events a
+       transfer it needs 7.05 transfers for six beats, and ingress runs at about 0.85
+       beats per cycle.
+     - Throughput
+     - None in this change. Full tables with short strings of mixed lengths fit four
+       events a transfer. The one-byte table needs five or six a transfer and a faster
+       rule-list walk (S2), and stays a known issue.
+     - Top-level ``perf_short_bytes``, a listed known failure, and ``perf_full_tables``.
+   * - S2. The S1 traffic needs 7.8 rule-list words a cycle. Eight expanders on 16
+       rule-list banks at random list pointers reach about 6.5.
+     - Throughput
+     - None in this change, listed with S1.
+     - Correlator testbench, one-byte short table (cycles per packet).
+   * - S3. Four events of one entry group in one transfer would need four writes into
+       one lane queue of the correlator if the queues were indexed by group.
+     - Lost events
+     - None needed. The correlator's short queue writes the events of a transfer into
+       consecutive lane queues from a rotating pointer and takes a transfer only when
+       every lane queue has room.
+     - Matcher testbench and top-level ``perf_short_bytes``.
+   * - E1. Every offset starts its own prefix group in each class, with four or five
+       nested strings each. About 2,650 distinct strings are confirmed in a 256-byte
+       frame, and their rule lists need 4,640 words, about 72 cycles per beat at eight
+       words a cycle.
+     - Throughput, below 4% of line rate
+     - None in this change. It needs a wider rule-list walk, and it is listed.
+     - Top-level ``review_all_hits_distinct``.
+   * - E2. Repeated 'a' bytes and a class-1 string of eight 'a' with LO 0, named by one
+       slot with window [8, 100]. Four lanes confirm it in one cycle with ends 7 to 10.
+       The event is e = 7, so no rule fires, but an end of 8 passed on would fire it.
+     - False alert
+     - None needed. The filter keeps only the lowest end position of a string within a
+       beat, and the merge releases a packet's events in candidate order.
+     - Top-level ``review_same_cycle_duplicates``.
+   * - T1. A swap, then only pure ACKs on a flow. Each one carries its tail, finds the
+       old stamp and rebuilds the vector, and does not commit, so the next one rebuilds
+       again. 66-byte ACKs on 512 flows would run at about 3 beats per 5 cycles, and a
+       64-byte ACK in the small build would leave after about 51 cycles.
+     - Throughput and latency after a swap
+     - None in this change. A packet without payload bytes could skip the rebuild and
+       keep the stamp and bits it read. It is listed.
+     - Top-level ``review_pure_acks_after_swap``.

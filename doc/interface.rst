@@ -501,7 +501,82 @@ are little-endian.
      - Zero
 
 Software clears the context region before it sets ``CTRL.FLOW_EN``. A context with the
-valid bit clear is empty. The tail hit vector is for the block's own use.
+valid bit clear is empty.
+
+With a valid tail length of L (byte 56), stream positions -L to -1 hold the last L bytes
+of the flow's stream and bytes 64 to 126 - L are zero.
+
+The tail hit vector records which Bloom windows of the tail hit, so that a string that
+starts in the tail and ends in the next segment is found without hashing the tail again.
+Vector bit b is bit b mod 8 of byte 48 + b / 8. Each bit stands for the W-byte window of
+its class that starts at position s and covers positions s to s + W - 1, so every window
+ends at position -1 or before.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Bloom class
+     - W
+     - Window start s
+   * - 2:0
+     - 0
+     - 4
+     - b - 6, that is -6 to -4
+   * - 9:3
+     - 1
+     - 8
+     - b - 17, that is -14 to -8
+   * - 57:10
+     - 2
+     - 16
+     - b - 73, that is -63 to -16
+   * - 63:58
+     - 
+     - 
+     - Zero
+
+A bit is set when its window lies inside the valid tail (s >= -L) and all four Bloom bits
+of the window are set, as defined in Matcher tables, in the Bloom tables and H3 seeds of
+the generation named in bytes 44 to 47. Those are the contents of bank (generation mod 2)
+while that generation was in force. Every other bit is zero, in particular the bit of a
+window that starts before -L, whatever the tables hold. The vector therefore follows from
+the tail bytes, L and the generation in bytes 44 to 47, and the generation always names
+the tables that computed the vector.
+
+Bytes 44 to 127 change only when a packet commits (Sequence classification), as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Packet
+     - Bytes 44 to 47
+     - Tail (bytes 56 and 64 to 126)
+   * - Created or restarted (rows 1, 2, 5 and 8)
+     - Generation of the packet
+     - The last min(63, length) payload bytes
+   * - Continued with payload (row 4)
+     - Generation of the packet
+     - The last min(63, L + length) bytes of the old tail followed by the payload
+   * - FIN without payload (row 4)
+     - Generation of the packet, so the vector is computed again when it differs from
+       the old generation
+     - Unchanged
+   * - Length 0 without FIN (row 4)
+     - Unchanged, the packet does not commit
+     - Unchanged
+   * - RST (row 3)
+     - Unchanged
+     - Unchanged
+   * - Rows 6 and 7, or ``MAC_ERROR`` or ``TRUNCATED`` set
+     - Unchanged, the packet does not commit
+     - Unchanged
+
+After a context read error the block does not write the index back until a packet
+commits with row 1, and the image it then writes comes wholly from that packet. Until then
+memory keeps the image it had. A write that ends with a write error is not repeated, so
+the next read of the index returns what memory kept, normally the image of the last write
+that succeeded.
 
 Sequence classification
 ^^^^^^^^^^^^^^^^^^^^^^^
@@ -537,7 +612,7 @@ is 2^31 or more. The first row that applies decides.
    * - 4
      - seq equal to next
      - yes
-     - yes, continued (nothing changes at length 0 without FIN)
+     - yes, continued, except at length 0 without FIN
      - none
    * - 5
      - seq ahead of next
@@ -561,7 +636,9 @@ is 2^31 or more. The first row that applies decides.
      - ``RETRANSMISSION``
 
 Row 6 covers keep-alives and repeated FINs without data, which must not disturb a tail
-that a string in flight depends on.
+that a string in flight depends on. An in-order segment of length 0 without FIN (a pure
+ACK) carries its tail but does not commit, so its context stays as it was, the tail hit
+vector and its generation included.
 
 A packet changes its context only at its end, and only when its row advances and the
 frame has neither ``MAC_ERROR`` nor ``TRUNCATED``. Every field changes at that point
@@ -734,12 +811,16 @@ string of the group holds at least one string of the group.
 
 A lane reads the buckets of a chain one per cycle while their links are valid, up to
 eight, before it knows whether the previous bucket held the window, and a read past a
-bucket without the window confirms nothing. So a candidate costs its lane one cycle for
-each bucket from its first bucket to the first bucket without a valid link. The every-offset
-target of the Performance section is met when each prefix group that hits sits whole
-in one bucket without a link and no bucket read confirms more than four strings. A
-group that spans a chain costs each of its candidates the length of the chain, and a
-read that confirms five strings costs the event stream a second cycle.
+bucket without the window confirms nothing. A candidate therefore costs its lane one
+cycle for each bucket from its first bucket to the first bucket without a valid link.
+This is the cost of prefix entry with five-entry buckets. A candidate whose prefix group
+fills *b* buckets needs *b* reads, one for a group of up to five strings and eight for a
+group of 40.
+
+Every string that one read confirms reaches the rule correlator in the same cycle,
+because the confirmed-event stream has five event slots per lane (20 in the large
+build, 10 in the small one). The events of a packet leave the verifier in the order of
+their candidates.
 
 .. list-table::
    :header-rows: 1
