@@ -432,9 +432,14 @@ numbered S1 to S3, E1, E2 and T1.
        slot with window [8, 100]. Four lanes confirm it in one cycle with ends 7 to 10.
        The event is e = 7, so no rule fires, but an end of 8 passed on would fire it.
      - False alert
-     - None needed. The filter keeps only the lowest end position of a string within a
-       beat, and the merge releases a packet's events in candidate order.
-     - Top-level ``review_same_cycle_duplicates``.
+     - None needed in the filter, which keeps only the lowest end position of a string
+       within a beat. The test written for this case found that the candidate builder
+       sent the windows of the tail hit vector after the first beat's own windows, and
+       let a lane run ahead of the others, so a later occurrence reached the filter
+       first. The builder now sends every class's candidates in rising start position,
+       and an assertion checks it.
+     - Top-level ``review_same_cycle_duplicates``, matcher testbench ``tail order`` and
+       the start-order check on every packet.
    * - T1. A swap, then only pure ACKs on a flow. Each one carries its tail, finds the
        old stamp and rebuilds the vector, and does not commit, so the next one rebuilds
        again. 66-byte ACKs on 512 flows would run at about 3 beats per 5 cycles, and a

@@ -61,10 +61,18 @@ module thr_matcher_builder
   logic            [       START_W-1:0]                   cand_pos    [   CAND_BITS];
   logic            [  STRING_LEN_W-1:0]                   cand_len    [   CAND_BITS];
   logic            [         LANES-1:0]                   lane_valid;
+  logic            [     LANE_BITS-1:0]                   lane_rest_upto[LANES];
   logic            [         LANES-1:0][             1:0] lane_class;
   logic            [         LANES-1:0][     START_W-1:0] lane_pos;
   logic            [         LANES-1:0][STRING_LEN_W-1:0] lane_len;
   logic            [         LANES-1:0][     INDEX_W-1:0] lane_index;
+
+  // Rank the candidate bits with the tail vector ahead of the beat's own hits. Every
+  // lane sends its members in rank order, and a string's first event must come from its
+  // lowest window, which for a carried tail is a vector window.
+  function automatic int ranked_bit(int rank);
+    return (rank < HIT_VEC_W) ? HITS_W + rank : rank - HIT_VEC_W;
+  endfunction
 
   assign head = queue_r[0];
 
@@ -128,7 +136,7 @@ module thr_matcher_builder
         ? STRING_LEN_W'(remaining) : STRING_LEN_W'(MAX_STRING);
   end
 
-  // Give each lane the lowest pending candidate of its share. The pick is one-hot
+  // Give each lane the lowest-ranked pending candidate of its share. The pick is one-hot
   // and every field is an AND-OR over it, to keep the path from done_r to the
   // skid buffer free of priority chains and adders.
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
@@ -145,17 +153,20 @@ module thr_matcher_builder
     logic [ PICK_GROUPS-1:0]                group_many;
     logic [     START_W-1:0][PICK_GROUPS-1:0] group_pos;
     logic [STRING_LEN_W-1:0][PICK_GROUPS-1:0] group_len;
+    logic [   LANE_BITS-1:0]                rest;
+    logic [   LANE_BITS-1:0]                earlier_rest;
 
     for (genvar m = 0; m < LANE_BITS; m++) begin : g_member
-      localparam int J = m * LANES + lane;
+      localparam int RANK = m * LANES + lane;
+      localparam int J = ranked_bit(RANK);
 
       // Lay the candidate's fields out by bit
-      if (J < CAND_BITS) begin : g_used
+      if (RANK < CAND_BITS) begin : g_used
         localparam logic [1:0] CLASS = 2'(cand_class(J));
         localparam logic [INDEX_W-1:0] INDEX = INDEX_W'(TAIL_BYTES + cand_start(J));
 
         assign lane_pending[m] = pending[J];
-        assign picked[J] = first[m];
+        assign picked[J] = first[m] && lane_valid[lane];
         for (genvar b = 0; b < 2; b++) begin : g_class_bit
           assign class_bits[b][m] = CLASS[b];
         end
@@ -230,10 +241,30 @@ module thr_matcher_builder
     // Flag a second pending member without waiting for the pick
     assign lane_more[lane] = |group_many || |(group_any & ~group_first);
 
+    // Mark the rows up to each member the lane keeps for a later transfer
+    assign rest = lane_pending & ~first;
+    for (genvar m = 0; m < LANE_BITS; m++) begin : g_rest
+      assign lane_rest_upto[lane][m] = |rest[m:0];
+    end
+
+    // Hold the pick back while another lane keeps a lower-ranked member. Lanes pick
+    // on their own, and a pick sent ahead of a lower rank of another lane would let
+    // a later occurrence of a string reach the correlator first.
+    always_comb begin
+      earlier_rest = '0;
+      for (int other = 0; other < LANES; other++) begin
+        if (other < lane) begin
+          earlier_rest = earlier_rest | lane_rest_upto[other];
+        end else if (other > lane) begin
+          earlier_rest = earlier_rest | {lane_rest_upto[other][LANE_BITS-2:0], 1'b0};
+        end
+      end
+    end
+
     // Select the picked member's fields. Start and length are taken from the
     // group results, so the length does not pass a 53-input OR.
     always_comb begin
-      lane_valid[lane] = |lane_pending;
+      lane_valid[lane] = |lane_pending && (first & earlier_rest) == '0;
       for (int b = 0; b < 2; b++) begin
         lane_class[lane][b] = |(first & class_bits[b]);
       end
@@ -350,6 +381,45 @@ module thr_matcher_builder
     end
   end
 
+  logic                      order_broken;
+  logic [3:0]                order_seen_r;
+  logic [3:0]                order_seen_nxt;
+  logic signed [START_W-1:0] order_last_r [4];
+  logic signed [START_W-1:0] order_last_nxt [4];
+
+  // Compare each start with the highest of its class in the packet's earlier transfers
+  always_comb begin
+    order_broken   = 1'b0;
+    order_seen_nxt = order_seen_r;
+    order_last_nxt = order_last_r;
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (out_beat.valid[lane] && order_seen_r[lane_class[lane]]
+          && $signed(lane_pos[lane]) <= order_last_r[lane_class[lane]]) begin
+        order_broken = 1'b1;
+      end
+    end
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (out_beat.valid[lane] && (!order_seen_nxt[lane_class[lane]]
+          || $signed(lane_pos[lane]) > order_last_nxt[lane_class[lane]])) begin
+        order_seen_nxt[lane_class[lane]] = 1'b1;
+        order_last_nxt[lane_class[lane]] = $signed(lane_pos[lane]);
+      end
+    end
+    if (out_beat.is_end) begin
+      order_seen_nxt = '0;
+    end
+  end
+
+  // Track the highest start of each class sent so far in the packet
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      order_seen_r <= '0;
+    end else if (out_valid && out_ready) begin
+      order_seen_r <= order_seen_nxt;
+      order_last_r <= order_last_nxt;
+    end
+  end
+
   // Remember the last end marker
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -363,6 +433,10 @@ module thr_matcher_builder
   a_every_candidate_sent :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     pop |-> (head.cands & ~(done_r | (out_valid && out_ready ? picked : '0))) == '0);
+
+  a_candidates_in_start_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    out_valid && out_ready |-> !order_broken);
 
   a_end_markers_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
