@@ -5,7 +5,8 @@ SystemVerilog. It sits on a MAC receive path, passes every frame through unchang
 in order, and tags each frame with a 64-bit verdict on its last beat. The large build
 takes 32-byte beats (108.8 Gb/s at 425 MHz) and the small build takes 16-byte beats for
 50G ports. Both come from one source, and the small build is selected with the macro
-`THR_SMALL`. The ports, registers and tables are specified in `doc/interface.rst`.
+`THR_SMALL`. The ports, registers and tables are specified in the Theremin-DPI interface
+specification (`doc/interface.rst`).
 
 ```
              +--------+  frame beats                      +---------------+
@@ -44,10 +45,10 @@ takes 32-byte beats (108.8 Gb/s at 425 MHz) and the small build takes 16-byte be
 
 Software sees the block through the C register header `sw/thr_regs.h`, which the
 top-level testbench uses for every register access. The flow context protocol was
-model-checked in Murphi before its RTL was written
-(`make model`, `doc/flow_protocol.rst`). The design review and its covering tests are
-in `doc/design_review.rst`, and the test plan with its cover points in
-`doc/verification.rst`.
+model-checked in Murphi before its RTL was written (`make model`, Flow context protocol,
+`doc/flow_protocol.rst`). The findings of the design review and their covering tests are
+in Design review (`doc/design_review.rst`), and the test plan with its cover points in
+Verification (`doc/verification.rst`).
 
 ## Build and test
 
@@ -70,10 +71,10 @@ run only in `make coverage`, outside CI.
 | `lint` | Verilator `-Wall` and slang on both builds, waivers in `rtl/lint.vlt` |
 | `elab` | Yosys reads every module of each build on its own, with the modules below it as black boxes, and fails on a latch, combinational loop, undriven or multiply driven net |
 | `test` | Unit tests of every unit, the model and table-builder self-tests, the tshark cross-check, and the top-level tests in both builds (`TEST_JOBS` runs several at once, and `UNIT_COVERAGE=1` builds the unit tests with coverage) |
-| `coverage-units` | The unit tests built with line, branch and user coverage, then `coverage-units-report`: 90% of the lines and of the branches of the RTL and every cover point hit, exclusions in `dv/coverage/exclusions.vlt`, in CI |
+| `coverage-units` | The unit tests built with line, branch and user coverage, then `coverage-units-report`, which requires 90% of the lines and of the branches of the RTL and every cover point hit, with the exclusions in `dv/coverage/exclusions.vlt`. CI runs the same check as `make test UNIT_COVERAGE=1` followed by `coverage-units-report`. |
 | `coverage` | The unit and top-level tests built with coverage, then `coverage-report`, with the same limits and the top-level data added, outside CI |
 | `formal` | SymbiYosys proofs, listed below |
-| `mutants` | The deliberate one-line faults of `dv/mutants/mutants.tsv`, each against its unit's test in both builds, or proved equivalent by its Yosys equivalence script. The small build is tested first, and a mutant that it kills is not built large. |
+| `mutants` | The deliberate one-line faults of `dv/mutants/mutants.tsv`, each against its unit's test in the small build and, if it survives there, in the large build, or proved equivalent by its Yosys equivalence script |
 | `soak` | `random_soak`, 50,000 frames per build on the seeds in `SOAK_SEEDS`, outside CI |
 | `synth` | Yosys and OpenSTA at 425 MHz on ASAP7, outside CI |
 | `pnr` | The OpenROAD flow on ASAP7 for the units in `PNR_UNITS` of the builds in `PNR_BUILDS`, each as its own block, timed at the slow and fast corners, outside CI |
@@ -101,8 +102,9 @@ The proofs run at reduced sizes set by the define `THR_FORMAL` in `thr_pkg`. The
 flow-cache, read-slot and match-stream proofs are k-inductions that hold with the
 invariants in their bind files under `dv/formal/`, and each has a cover task that
 reaches its key event (for example a read that completes while the other slot is
-open). Each property is also a concurrent assertion in the RTL that runs in the
-Verilator tests. `doc/verification.rst` lists the tasks and their depths.
+open). Each property is also checked in the Verilator tests by a concurrent assertion,
+in the RTL or in a bound checker. Verification, section Formal proofs, lists the tasks
+and their depths.
 
 ## Measured results
 
@@ -150,8 +152,8 @@ sends them, so its one-byte figures in the large build follow the short-event st
 rather than the correlator. The stream needs 2.63 to 20.35 transfers a packet there, and
 the correlator takes 2.63 to 20.40 cycles. The testbench accepts a figure above the
 frame's beats only when the correlator keeps up with such a stream. The
-stage-by-stage latency of a 64-byte frame is in the Performance section of
-`doc/interface.rst`.
+stage-by-stage latency of a 64-byte frame is in the interface specification, section
+Performance.
 
 ## Synthesis
 
@@ -161,19 +163,12 @@ the slow corner, unit by unit and for the whole small build, with the constraint
 the placement halo, and then by count. ABC maps the large matcher, the large correlator
 and the whole builds with a shorter script (`SYNTH_ABC_FAST`), without its fraiging,
 sequential sweep and choice passes, because the default script had not finished the
-large correlator after 5,400 s. On the small control unit before its last RTL change,
-the shorter script gave 18,615 cells and +1,193 ps against 14,252 cells and +1,107 ps
-with the default script. The comparison has not been repeated on this release's control
-unit.
+large correlator after 5,400 s.
 
 Every figure below except the large classifier's comes from a `make synth` run on this
-release's RTL. The verifier's only change since its runs is an assertion that synthesis
-does not read. The large classifier figure comes from an earlier run, which did not
-record hold slack. Neither `rtl/classifier/` nor the RAM wrappers in `rtl/prim/` have
-changed since that run, and the only later change to `thr_pkg`, which the classifier
-imports, sets `LANE_EVENTS`, which the classifier does not use. The whole large build,
-about twice the cells of the small one, has not been run, so the large build is timed
-unit by unit.
+release's RTL. The large classifier's figure comes from a run that did not record hold
+slack, and it has not been rerun. The whole large build, about twice the cells of the
+small one, has not been run, so the large build is timed unit by unit.
 
 | Build | Unit | Cells | Macros | Worst setup slack | Worst hold slack |
 | --- | --- | ---: | --- | ---: | ---: |
@@ -198,9 +193,8 @@ unit by unit.
 The shorter ABC script keeps a loop-carried sum or XOR as the ripple it is written as,
 so such logic on a timed path is written as a balanced tree. Each verifier hash bit is
 the parity of the input bits ANDed with one seed column, and the correlator hands the
-filter's events to its expanders through a capped parallel count of the open ports (the
-large build's 20 ports had given -286.9 ps as a ripple). The whole small build's worst
-path ends in the event filter's vector FIFO.
+filter's events to its expanders through a capped parallel count of the open ports. The
+whole small build's worst path ends in the event filter's vector FIFO.
 
 ## Layout
 
@@ -361,7 +355,7 @@ large build and the other three units have not been run at gate level.
   256-byte frames (0.734 and 0.918 beats per cycle in `perf_short_bytes`). Random payload then brings 4.45
   short events a beat, more than the four a transfer that the short-event stream
   carries, and the correlator's eight expanders on 16 rule-list banks walk about 6.5
-  rule-list words a cycle against the 7.8 needed (review findings S1 and S2).
+  rule-list words a cycle against the 7.8 needed (Design review, section Review of the closure changes, S1 and S2).
 - When every offset hits and the hit windows lead into prefix groups that span a chain,
   each candidate walks the whole chain (0.60% and 0.61% of line rate with eight-bucket chains of 40 strings in `perf_all_hits_chain`). Tables
   whose hit windows lead into groups of more than five strings miss the every-offset
@@ -370,7 +364,7 @@ large build and the other three units have not been run at gate level.
 - When every offset starts its own prefix group of four or five nested strings, the
   rule correlator walks the rule lists of thousands of distinct strings a packet
   (`review_all_hits_distinct`, down to 0.68% of line rate in the large build and 2.78% in the small one). Meeting the target needs a wider
-  rule-list walk (review finding E1).
+  rule-list walk (Design review, section Review of the closure changes, E1).
 - The throughput targets assume the rule lists of full tables and fewer than one fired
   rule per cycle. Longer lists on one-byte strings, or traffic that fires more rules,
   can fall below line rate. Neither case is measured.
@@ -380,7 +374,7 @@ large build and the other three units have not been run at gate level.
   manager. After a stall that leaves N header records queued in the parser,
   back-to-back 64-byte frames keep their class vectors 2N cycles late.
 - The flow manager cannot be laid out whole, because its tail and context arrays take
-  782 macro input pins from its ports in the small build (review finding L2). The large
+  782 macro input pins from its ports in the small build (Design review, section Closure findings, L2). The large
   flow lookup, which stands in for the unit, is too large for one run.
 - The whole large build has not been synthesized. Each of its units meets 425 MHz on its
   own in `make synth` (see Synthesis).
@@ -392,7 +386,7 @@ large build and the other three units have not been run at gate level.
   version 1.0.
 - `make coverage` ran to its end on this release's RTL with the top-level testbench
   before its stream and drain checks: 99.9% of lines (1,402 of 1,404), 99.9% of
-  branches (2,677 of 2,680) and all 48 cover points hit (see `doc/verification.rst`).
+  branches (2,677 of 2,680) and all 48 cover points hit (see Verification, section Coverage).
   The misses were two exclusions left on the line numbers of earlier RTL and a constant
   function. With those exclusions corrected, CI's check of the unit tests found 100% of
   lines (1,382) and of branches (2,624). `c_flow_read_waits_slot` is hit only in the
@@ -411,8 +405,8 @@ large build and the other three units have not been run at gate level.
   because reaching 2^32 events at the top level takes too long.
 - The top-level test `verdict_fifo_full` does not fill the verdict FIFO. Only the egress
   testbench reaches a full verdict FIFO (`c_verdict_fifo_full`).
-- The pipeline Murphi model runs at a reduced size. `doc/flow_protocol.rst` lists what
-  it leaves out.
+- The pipeline Murphi model runs at a reduced size. Flow context protocol lists what it
+  leaves out.
 - Yosys's check pass does not finish on the flattened design in CI time, so `elab`
   checks each module on its own. Combinational loops that cross module boundaries are
   left to Verilator's lint.
@@ -422,6 +416,8 @@ large build and the other three units have not been run at gate level.
   half an hour. The mutants, with the 14-minute equivalence proof of m017, are the
   longest check.
 - The FLOW_EN bit of CTRL takes effect at one packet, which may be any packet between
-  the first beats accepted before the write response and after it (see the Control
-  section of `doc/interface.rst`). Clearing FLOW_EN neither writes back nor drops cached
-  contexts, so turning flow tracking on again from empty contexts needs a reset.
+  the first beats accepted before the write response and after it (interface
+  specification, section Control). Clearing FLOW_EN neither writes back nor drops cached
+  contexts, so software must not write the context region between the first setting of
+  FLOW_EN and the next reset, as that section requires. A cleared region would be
+  overwritten by the cached images, and starting again from empty contexts needs a reset.
