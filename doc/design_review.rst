@@ -2,9 +2,9 @@ Design review
 =============
 
 The architecture was reviewed before its RTL was written, and a second review added
-the cases in the second table. Each finding came with a concrete failing case and
-changed the specification. The last column names the test or run that covers the
-finding, or says that none does.
+the cases in the second table. Each finding came with a concrete failing case. The
+Fix column gives what changed in the specification or the RTL, or why nothing did, and
+the last column names the test or run that covers the finding, or says that none does.
 
 First review
 ------------
@@ -134,17 +134,18 @@ Second review
      - Throughput
      - The walker must cover the shortest packets, so it takes several short-string
        rule-list words per cycle with banking to match.
-     - The correlator testbench takes 7.50 cycles per 256-byte packet of eight beats
-       with full tables in the large build. Top-level ``perf_full_tables`` runs
-       256-byte frames at 1.000 beats per cycle in both builds.
+     - The correlator testbench (``make test-correlator``) takes 7.50 cycles per
+       256-byte packet of eight beats with full tables in the large build. Top-level
+       ``perf_full_tables`` (``make test-top``, seed 1) runs 256-byte frames at 1.000
+       beats per cycle in both builds.
    * - C. Payload of all 'A' with nested strings of 4, 5, 8, 9, 16 and 17 bytes. Each
        candidate confirms two strings, and the event filter took only four a cycle.
      - Throughput
      - Buckets hold several entries (five in the current design), and the filter takes
        every confirmed event of every lane each cycle, five slots a lane (20 large, 10
        small).
-     - The verifier testbench runs nested groups of 4, 5, 8, 9, 16 and 17 'A's at 24.09
-       (large) and 24.05 (small) cycles per beat. The correlator testbench runs with every offset hitting.
+     - The verifier testbench (``make test-verifier``) runs nested groups of 4, 5, 8, 9,
+       16 and 17 'A's at 24.09 (large) and 24.05 (small) cycles per beat. The correlator testbench runs with every offset hitting.
    * - D. A keep-alive (length 0, seq one before next) or a repeated FIN matched no row
        of the sequence table, and a default row could clear a tail a string depended on.
      - Missed alert
@@ -213,12 +214,13 @@ to V3.
        R1 below). An earlier fix that split the beat only when a lane confirmed all
        five left the case at 48 cycles per beat.
      - Verifier testbench, ``nested groups of five``, checked against 27 cycles per
-       beat (24.09 large, 24.05 small), and top-level ``perf_all_hits_nested``.
+       beat (24.09 large, 24.05 small in ``make test-verifier``), and top-level
+       ``perf_all_hits_nested``.
    * - V3. All-'A' payload and a class-2 prefix group of 32 strings. Every class-2
        candidate walks the group's seven buckets. A queue beat leaves only when every
        lane has taken its candidate, so each dispatch beat costs its slowest lane, 168
-       cycles per beat in the large build and 120 in the small one (192 and 136 with
-       the earlier store's eight buckets).
+       cycles per beat in the large build and 120 in the small one (``make
+       test-verifier``).
      - Throughput, below 4% of line rate
      - None in the design, and the case stays a known issue. The specification gives
        the cost of a chain and says that the every-offset target is met only for prefix
@@ -345,8 +347,9 @@ are numbered R1 to R7.
      - Throughput, below 4% of line rate
      - Five event slots per lane from the lane through the merge and the correlator's
        event filter.
-     - Verifier testbench, ``nested groups of five`` (24.09 and 24.05 cycles per beat, at most 27),
-       and top-level ``perf_all_hits_nested`` (4.61% of line rate in both builds).
+     - Verifier testbench, ``nested groups of five`` (24.09 and 24.05 cycles per beat in
+       ``make test-verifier``, at most 27), and top-level ``perf_all_hits_nested``
+       (4.61% of line rate in both builds, ``make test-top``, seed 1).
    * - R2. The specification stated the every-offset target only for prefix groups that
        sit in one bucket, which narrows the requirement.
      - Target rewritten
@@ -375,18 +378,20 @@ are numbered R1 to R7.
        on every flow), ``random_soak``, and the model's own test.
    * - R5. The measured results mixed runs on three versions of the RTL.
      - Figures not of the release
-     - Every figure of a release is measured on that release's RTL, and the README
-       names each figure that comes from an earlier run.
-     - The README's Measured results, which name each run.
+     - Every figure of a release is measured on that release's RTL.
+     - Not yet met. The README's Synthesis section holds the large classifier from an
+       earlier run, and its Known issues list the runs made with an earlier testbench.
    * - R6. A layout run longer than three hours is ended.
      - Runs lost
      - Units are laid out whole where their cells fit about three hours, and the large
        units as their largest repeated submodule.
-     - ``make pnr``, as listed in the README.
+     - ``make pnr``, in the README's Layout section, which lists the runs that finished
+       and those that did not.
    * - R7. ``make coverage`` had never run to its end.
      - Coverage not measured
      - The instrumented top levels are built one at a time.
-     - ``make coverage``, as listed in the README.
+     - ``make coverage``, in the README's Known issues and in Verification, section
+       Coverage.
 
 Review of the closure changes
 -----------------------------
@@ -453,8 +458,8 @@ numbered S1 to S3, E1, E2 and T1.
        does not rebuild the vector. A FIN without payload commits only next, and bytes
        44 to 127 keep the stamp, bits and tail it read. The matcher also drops the
        vector candidates of any packet without payload bytes.
-     - Top-level ``review_pure_acks_after_swap`` (1.000 beats per cycle, 42 and 46
-       cycles, FINs without payload checked) and ``review_fin_after_swap``, matcher
+     - Top-level ``review_pure_acks_after_swap`` (``make test-top``, seed 1, 1.000 beats
+       per cycle, 42 and 46 cycles, FINs without payload checked) and ``review_fin_after_swap``, matcher
        testbench ``empty segments after a swap`` and flow testbench
        ``test_empty_after_swap``.
 
@@ -486,7 +491,7 @@ numbered L1 and L2 (layout), K1 and K2 (control) and T2 (timing).
        ``syn/macro_inputs.py`` after synthesis and stops a run in which a macro input
        hangs on an input port.
      - The macro input check of ``make pnr``, top-level ``latency_64`` (44 and 48
-       cycles), the egress proof ``egress-order_ram`` and the egress and parser
+       cycles in ``make test-top``, seed 1), the egress proof ``egress-order_ram`` and the egress and parser
        testbenches.
    * - L2. The flow manager laid out alone. Its tail and context arrays take their write
        and read controls from input ports, 782 macro input pins in the small build.
@@ -553,7 +558,8 @@ fix.
        corner. The latency range of the port sinks is printed and handed to
        integration.
      - ``make pnr`` (``pnr: port sinks`` in the summary).
-   * - P2. A mean of 530 ps with sinks from 317 to 740 ps. A capture flop at 740 ps
+   * - P2. A mean of 530 ps with sinks from 317 to 740 ps (``make pnr``, small
+       ``verifier_store``, at WC before the port references). A capture flop at 740 ps
        leaves 210 ps of hold unmodelled, and one at 317 ps leaves 213 ps of setup
        unmodelled.
      - Hidden hold and setup
