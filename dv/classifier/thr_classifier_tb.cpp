@@ -19,13 +19,7 @@
 
 namespace {
 
-#ifdef THR_SMALL
-const thr::Build kBuild = thr::Build::small_build();
-const char* const kBuildName = "small";
-#else
-const thr::Build kBuild = thr::Build::large();
-const char* const kBuildName = "large";
-#endif
+const thr::Build kBuild = thr::Build::selected();
 
 constexpr uint64_t kWatchdogCycles = 10000;
 constexpr uint64_t kMaxAckLatency = 8;
@@ -711,7 +705,8 @@ Record Bench::make_record(bool bank) {
 
 int Bench::run() {
   std::printf("test-classifier: %s build, %d classes, %d address entries, %d port ranges\n",
-              kBuildName, kBuild.header_classes, kBuild.addr_entries, kBuild.port_ranges);
+              kBuild.small ? "small" : "large", kBuild.header_classes, kBuild.addr_entries,
+              kBuild.port_ranges);
 
   // Reset with records offered
   reset(kResetCycles);

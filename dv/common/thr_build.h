@@ -33,6 +33,15 @@ struct Build {
   static Build small_build() {
     return Build{true, 16, 16, 256, 11, 64, 16, 16, 1024, 2048, 14, 128, 32, 2, 64};
   }
+
+  // Build chosen by THR_SMALL
+  static Build selected() {
+#ifdef THR_SMALL
+    return small_build();
+#else
+    return large();
+#endif
+  }
 };
 
 }  // namespace thr

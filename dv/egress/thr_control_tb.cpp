@@ -12,17 +12,16 @@
 #include <tuple>
 #include <vector>
 
+#include "../common/thr_bench.h"
 #include "../common/thr_build.h"
 #include "Vthr_control.h"
 #include "verilated.h"
 
 namespace {
 
-#ifdef THR_SMALL
-const thr::Build kBuild = thr::Build::small_build();
-#else
-const thr::Build kBuild = thr::Build::large();
-#endif
+using thr::get_bits;
+
+const thr::Build kBuild = thr::Build::selected();
 
 // Event slots of one verifier lane in a confirmed-event beat
 constexpr int kLaneEvents = 5;
@@ -88,16 +87,6 @@ int spec_depth(int table) {
   if (table == 0x41) return kBuild.rule_list_words;
   if (table == 0x42) return kBuild.rules;
   return 0;
-}
-
-template <std::size_t N>
-uint64_t get_bits(const VlWide<N>& wide, int lsb, int width) {
-  uint64_t value = 0;
-  for (int bit = 0; bit < width; ++bit) {
-    const int position = lsb + bit;
-    value |= uint64_t((wide[position / 32] >> (position % 32)) & 1) << bit;
-  }
-  return value;
 }
 
 struct Response {
@@ -1099,11 +1088,7 @@ void test_reset_in_access(Bench& bench, Image& image) {
 
 int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
-  uint32_t seed = 1;
-  for (int arg = 1; arg < argc; ++arg) {
-    const std::string text = argv[arg];
-    if (text.rfind("+seed=", 0) == 0) seed = uint32_t(std::stoul(text.substr(6)));
-  }
+  const uint32_t seed = thr::seed_plusarg(argc, argv);
   std::printf("thr_control testbench, %s build, seed %u\n", kBuild.small ? "small" : "large", seed);
 
   Bench bench(seed);

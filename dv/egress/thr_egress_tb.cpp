@@ -9,17 +9,17 @@
 #include <string>
 #include <vector>
 
+#include "../common/thr_bench.h"
 #include "../common/thr_build.h"
 #include "Vthr_egress.h"
 #include "verilated.h"
 
 namespace {
 
-#ifdef THR_SMALL
-const thr::Build kBuild = thr::Build::small_build();
-#else
-const thr::Build kBuild = thr::Build::large();
-#endif
+using thr::get_bits;
+using thr::put_bits;
+
+const thr::Build kBuild = thr::Build::selected();
 
 // Limits and geometry from the specification
 const int kBeatBytes = kBuild.beat_bytes;
@@ -36,29 +36,6 @@ const int kFrameDataLsb = kFrameKeepLsb + kBeatBytes;
 
 const uint64_t kWatchdogCycles = 20000000;
 const uint64_t kStallCycles = 50000;
-
-template <std::size_t N>
-void put_bits(VlWide<N>& wide, int lsb, int width, uint64_t value) {
-  for (int bit = 0; bit < width; ++bit) {
-    const int position = lsb + bit;
-    const uint32_t mask = 1u << (position % 32);
-    if ((value >> bit) & 1) {
-      wide[position / 32] |= mask;
-    } else {
-      wide[position / 32] &= ~mask;
-    }
-  }
-}
-
-template <std::size_t N>
-uint64_t get_bits(const VlWide<N>& wide, int lsb, int width) {
-  uint64_t value = 0;
-  for (int bit = 0; bit < width; ++bit) {
-    const int position = lsb + bit;
-    value |= uint64_t((wide[position / 32] >> (position % 32)) & 1) << bit;
-  }
-  return value;
-}
 
 struct Frame {
   std::vector<uint8_t> bytes;
@@ -504,11 +481,7 @@ int Bench::run(const Phase& phase) {
 
 int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
-  uint32_t seed = 1;
-  for (int arg = 1; arg < argc; ++arg) {
-    const std::string text = argv[arg];
-    if (text.rfind("+seed=", 0) == 0) seed = uint32_t(std::stoul(text.substr(6)));
-  }
+  const uint32_t seed = thr::seed_plusarg(argc, argv);
   std::printf("thr_egress testbench, %s build, %d-byte beats, seed %u\n",
               kBuild.small ? "small" : "large", kBeatBytes, seed);
 

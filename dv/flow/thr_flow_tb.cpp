@@ -16,16 +16,13 @@
 #include <vector>
 
 #include "Vthr_flow.h"
+#include "thr_bench.h"
 #include "thr_model.h"
 #include "verilated.h"
 
 namespace {
 
-#ifdef THR_SMALL
-const thr::Build kBuild = thr::Build::small_build();
-#else
-const thr::Build kBuild = thr::Build::large();
-#endif
+const thr::Build kBuild = thr::Build::selected();
 
 constexpr int CTX_BYTES = 128;
 constexpr int TAIL_BYTES = 63;
@@ -57,28 +54,8 @@ void report(bool ok, const std::string& what) {
 }
 
 // Bit access on wide and narrow Verilator signals
-template <std::size_t N>
-uint64_t get_bits(const VlWide<N>& wide, int lsb, int width) {
-  uint64_t value = 0;
-  for (int i = 0; i < width; ++i) {
-    int bit = lsb + i;
-    value |= uint64_t((wide[bit / 32] >> (bit % 32)) & 1u) << i;
-  }
-  return value;
-}
-
-template <std::size_t N>
-void put_bits(VlWide<N>& wide, int lsb, int width, uint64_t value) {
-  for (int i = 0; i < width; ++i) {
-    int bit = lsb + i;
-    uint32_t mask = 1u << (bit % 32);
-    if ((value >> i) & 1) {
-      wide[bit / 32] |= mask;
-    } else {
-      wide[bit / 32] &= ~mask;
-    }
-  }
-}
+using thr::get_bits;
+using thr::put_bits;
 
 template <typename T>
 uint64_t get_bits(const T& narrow, int lsb, int width) {

@@ -15,6 +15,7 @@
 #include <vector>
 
 #include "Vthr_matcher.h"
+#include "thr_bench.h"
 #include "thr_build.h"
 #include "thr_table_builder.h"
 #include "thr_tables.h"
@@ -22,11 +23,10 @@
 
 namespace {
 
-#ifdef THR_SMALL
-const thr::Build kBuild = thr::Build::small_build();
-#else
-const thr::Build kBuild = thr::Build::large();
-#endif
+using thr::get_bits;
+using thr::put_bits;
+
+const thr::Build kBuild = thr::Build::selected();
 
 // Build constants in the widths the RTL packs
 const int B = kBuild.beat_bytes;
@@ -47,25 +47,7 @@ const int kHitVecW = 58;
 const int kCandW = 584;
 const uint64_t kWatchdog = 200000;
 
-// Bit access on Verilator's wide words
-void put_bits(uint32_t* words, int lsb, int width, uint64_t value) {
-  for (int i = 0; i < width; i++) {
-    int bit = lsb + i;
-    uint32_t mask = 1u << (bit % 32);
-    if ((value >> i) & 1) words[bit / 32] |= mask;
-    else words[bit / 32] &= ~mask;
-  }
-}
-
-uint64_t get_bits(const uint32_t* words, int lsb, int width) {
-  uint64_t value = 0;
-  for (int i = 0; i < width; i++) {
-    int bit = lsb + i;
-    value |= (uint64_t)((words[bit / 32] >> (bit % 32)) & 1) << i;
-  }
-  return value;
-}
-
+// Byte fields of wide signals
 void put_bytes(uint32_t* words, int lsb, const std::vector<uint8_t>& bytes) {
   for (size_t i = 0; i < bytes.size(); i++) put_bits(words, lsb + 8 * (int)i, 8, bytes[i]);
 }
@@ -458,6 +440,8 @@ class Bench {
   uint64_t last_beat_cycle = 0;
   uint64_t cand_class[3] = {0, 0, 0};
   uint64_t offsets_class[3] = {0, 0, 0};
+
+  double beat_span() const { return (double)(last_beat_cycle - first_beat_cycle + 1); }
 
  private:
   struct BeatRef {
@@ -861,6 +845,12 @@ std::vector<uint8_t> planted_payload(std::mt19937_64& rng, int n, const std::vec
   return payload;
 }
 
+std::vector<uint8_t> random_bytes(std::mt19937_64& rng, int count) {
+  std::vector<uint8_t> bytes(count);
+  for (auto& b : bytes) b = rng();
+  return bytes;
+}
+
 int pick_length(std::mt19937_64& rng) {
   switch (rng() % 6) {
     case 0: return rng() % 6;
@@ -900,6 +890,11 @@ void report(Result& result, const char* name, Bench& bench) {
   result.hung |= bench.hung();
 }
 
+void announce(const char* name, uint64_t seed) {
+  printf("%s: seed %llu\n", name, (unsigned long long)seed);
+  fflush(stdout);
+}
+
 void random_paces(Bench& bench) {
   auto& rng = bench.rng();
   bench.desc_pace.percent = 50 + rng() % 51;
@@ -919,8 +914,7 @@ void load_full_bloom(Bench& bench) {
 
 // Traffic with or without tails on the random planted tables
 void run_traffic(Result& result, const char* name, uint64_t seed, int packets, int entries, bool tails, bool swaps) {
-  printf("%s: seed %llu\n", name, (unsigned long long)seed);
-  fflush(stdout);
+  announce(name, seed);
   Bench bench(seed);
   auto& rng = bench.rng();
   random_paces(bench);
@@ -988,12 +982,11 @@ void run_flows(Result& result, uint64_t seed, int flows, int packets, int latenc
     pkt.has_context = true;
     pkt.carry = true;
     pkt.advance = true;
-    pkt.payload.resize(64);
-    for (auto& b : pkt.payload) b = rng();
+    pkt.payload = random_bytes(rng, 64);
     bench.send(pkt);
   }
   bench.drain();
-  double cycles = (double)(bench.last_beat_cycle - bench.first_beat_cycle + 1);
+  double cycles = bench.beat_span();
   double rate = bench.payload_beats / cycles;
   printf("  beats per cycle: %.3f (%llu beats over %.0f cycles)\n", rate, (unsigned long long)bench.payload_beats,
          cycles);
@@ -1003,8 +996,7 @@ void run_flows(Result& result, uint64_t seed, int flows, int packets, int latenc
 
 // Full tables on random payload: rate of beats and of candidates
 void run_full(Result& result, uint64_t seed, uint64_t offsets) {
-  printf("full tables: seed %llu\n", (unsigned long long)seed);
-  fflush(stdout);
+  announce("full tables", seed);
   Bench bench(seed);
   auto& rng = bench.rng();
   bench.reset();
@@ -1016,13 +1008,12 @@ void run_full(Result& result, uint64_t seed, uint64_t offsets) {
   uint64_t queued = 0;
   while (queued < offsets + 20000) {
     Packet pkt;
-    pkt.payload.resize(length(rng));
-    for (auto& b : pkt.payload) b = rng();
+    pkt.payload = random_bytes(rng, length(rng));
     queued += pkt.payload.size() - 15;
     bench.send(pkt);
   }
   bench.drain();
-  double cycles = (double)(bench.last_beat_cycle - bench.first_beat_cycle + 1);
+  double cycles = bench.beat_span();
   printf("  beats per cycle: %.3f (%llu beats)\n", bench.payload_beats / cycles,
          (unsigned long long)bench.payload_beats);
   const double bound = 1.5 * std::pow(1.0 / 8, 4);
@@ -1039,20 +1030,18 @@ void run_full(Result& result, uint64_t seed, uint64_t offsets) {
 
 // Every Bloom bit set, so every offset of every class hits
 void run_all_hits(Result& result, uint64_t seed) {
-  printf("all hits: seed %llu\n", (unsigned long long)seed);
-  fflush(stdout);
+  announce("all hits", seed);
   Bench bench(seed);
   auto& rng = bench.rng();
   bench.reset();
   load_full_bloom(bench);
   for (int i = 0; i < 20; i++) {
     Packet pkt;
-    pkt.payload.resize(1024);
-    for (auto& b : pkt.payload) b = rng();
+    pkt.payload = random_bytes(rng, 1024);
     bench.send(pkt);
   }
   bench.drain(500000);
-  double cycles = (double)(bench.last_beat_cycle - bench.first_beat_cycle + 1);
+  double cycles = bench.beat_span();
   printf("  cycles per beat: %.2f (%llu beats)\n", cycles / bench.payload_beats,
          (unsigned long long)bench.payload_beats);
   report(result, "all hits", bench);
@@ -1061,8 +1050,7 @@ void run_all_hits(Result& result, uint64_t seed) {
 // Carried tails under full Bloom tables, so every vector window of a tail and every
 // window of the next segment's first beat hits
 void run_tail_order(Result& result, uint64_t seed) {
-  printf("tail order: seed %llu\n", (unsigned long long)seed);
-  fflush(stdout);
+  announce("tail order", seed);
   Bench bench(seed);
   auto& rng = bench.rng();
   bench.reset();
@@ -1085,8 +1073,7 @@ void run_tail_order(Result& result, uint64_t seed) {
 // Segments without payload on flows whose vectors carry an older stamp, under full Bloom
 // tables, so that a carried vector or a rebuild would raise every window of the tail
 void run_empty_after_swap(Result& result, uint64_t seed) {
-  printf("empty segments after a swap: seed %llu\n", (unsigned long long)seed);
-  fflush(stdout);
+  announce("empty segments after a swap", seed);
   Bench bench(seed);
   auto& rng = bench.rng();
   bench.reset();
@@ -1096,30 +1083,28 @@ void run_empty_after_swap(Result& result, uint64_t seed) {
   const int flows = std::min(16, kCacheEntries);
   bench.scramble_tails(gen, 0);
   auto candidates = [&] { return bench.cand_class[0] + bench.cand_class[1] + bench.cand_class[2]; };
+  auto segment = [&](int entry, bool carry) {
+    Packet pkt;
+    pkt.gen = gen;
+    pkt.entry = entry;
+    pkt.has_context = true;
+    pkt.carry = carry;
+    pkt.advance = carry;
+    return pkt;
+  };
 
   // Send pure ACKs and FINs as the flow manager describes them, without carry or tail write
   const int empties = 16 * flows;
-  for (int i = 0; i < empties; i++) {
-    Packet pkt;
-    pkt.gen = gen;
-    pkt.entry = i % flows;
-    pkt.has_context = true;
-    bench.send(pkt);
-  }
+  for (int i = 0; i < empties; i++) bench.send(segment(i % flows, false));
   bench.drain();
-  double cycles = (double)(bench.last_beat_cycle - bench.first_beat_cycle + 1);
+  double cycles = bench.beat_span();
   printf("  %d segments without carry in %.0f cycles, %.2f cycles each\n", empties, cycles, cycles / empties);
   if (cycles / empties > 2.0) bench.fail("segments without payload slower than one every two cycles");
   if (candidates() != 0) bench.fail(std::to_string(candidates()) + " candidates from segments without carry");
 
   // Carry a tail into a truncated segment without payload bytes, which reads and rebuilds
   for (int e = 0; e < flows; e++) {
-    Packet pkt;
-    pkt.gen = gen;
-    pkt.entry = e;
-    pkt.has_context = true;
-    pkt.carry = true;
-    pkt.advance = true;
+    Packet pkt = segment(e, true);
     pkt.truncated = true;
     bench.send(pkt);
   }
@@ -1129,20 +1114,10 @@ void run_empty_after_swap(Result& result, uint64_t seed) {
   // Continue every flow with payload, which reads the old stamp and rebuilds under the new one
   for (int round = 0; round < 2; round++) {
     for (int e = 0; e < flows; e++) {
-      Packet pkt;
-      pkt.gen = gen;
-      pkt.entry = e;
-      pkt.has_context = true;
-      pkt.carry = true;
-      pkt.advance = true;
-      pkt.payload.resize(1 + rng() % 40);
-      for (auto& b : pkt.payload) b = rng();
+      Packet pkt = segment(e, true);
+      pkt.payload = random_bytes(rng, 1 + rng() % 40);
       bench.send(pkt);
-      Packet ack;
-      ack.gen = gen;
-      ack.entry = e;
-      ack.has_context = true;
-      bench.send(ack);
+      bench.send(segment(e, false));
     }
   }
   bench.drain();

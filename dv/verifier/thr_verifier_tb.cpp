@@ -21,12 +21,11 @@
 
 namespace {
 
+const thr::Build kBuild = thr::Build::selected();
 #ifdef THR_SMALL
-const thr::Build kBuild = thr::Build::small_build();
 constexpr int kStringIdW = 10;
 constexpr int kLanes = 2;
 #else
-const thr::Build kBuild = thr::Build::large();
 constexpr int kStringIdW = 12;
 constexpr int kLanes = 4;
 #endif
@@ -459,11 +458,14 @@ std::vector<uint8_t> random_bytes(Bench& bench, int length) {
 thr::RuleSet group_rule_set(Bench& bench, bool long_groups) {
   thr::RuleSet set;
   std::set<std::vector<uint8_t>> seen;
-  auto add = [&](const std::vector<uint8_t>& bytes) {
-    if (seen.insert(bytes).second) set.strings.push_back({bytes, 0, 16383});
-  };
   int count[3] = {0, 0, 0};
   int limit = kBuild.class_strings / 2;
+  auto add = [&](int cls, const std::vector<uint8_t>& bytes) {
+    if (!seen.insert(bytes).second) return false;
+    set.strings.push_back({bytes, 0, 16383});
+    count[cls]++;
+    return true;
+  };
   auto add_group = [&](int cls, int size) {
     std::vector<uint8_t> window = random_bytes(bench, kWindow[cls]);
     int max_len = cls == 0 ? 7 : cls == 1 ? 15 : 64;
@@ -471,9 +473,7 @@ thr::RuleSet group_rule_set(Bench& bench, bool long_groups) {
       std::vector<uint8_t> bytes = window;
       int length = bench.uniform(kWindow[cls], max_len);
       while ((int)bytes.size() < length) bytes.push_back(bench.uniform(0, 255));
-      size_t before = seen.size();
-      add(bytes);
-      if (seen.size() > before) count[cls]++, member++;
+      if (add(cls, bytes)) member++;
     }
   };
   for (int cls = 0; cls < 3; cls++) {
@@ -493,9 +493,7 @@ thr::RuleSet group_rule_set(Bench& bench, bool long_groups) {
     for (int length : {4, 6, 8, 12, 16, 40, 64}) {
       int cls = length >= 16 ? 2 : length >= 8 ? 1 : 0;
       if (count[cls] >= limit) continue;
-      size_t before = seen.size();
-      add(std::vector<uint8_t>(stem.begin(), stem.begin() + length));
-      if (seen.size() > before) count[cls]++;
+      add(cls, std::vector<uint8_t>(stem.begin(), stem.begin() + length));
     }
   }
 
@@ -503,21 +501,14 @@ thr::RuleSet group_rule_set(Bench& bench, bool long_groups) {
   for (int cls = 0; cls < 3; cls++) {
     std::vector<uint8_t> stem = random_bytes(bench, 64);
     int max_len = cls == 0 ? 7 : cls == 1 ? 15 : 64;
-    for (int length = kWindow[cls]; length <= max_len && count[cls] < limit; length += cls == 2 ? 7 : 1) {
-      size_t before = seen.size();
-      add(std::vector<uint8_t>(stem.begin(), stem.begin() + length));
-      if (seen.size() > before) count[cls]++;
-    }
+    for (int length = kWindow[cls]; length <= max_len && count[cls] < limit; length += cls == 2 ? 7 : 1)
+      add(cls, std::vector<uint8_t>(stem.begin(), stem.begin() + length));
   }
 
   // Random fill
   for (int cls = 0; cls < 3; cls++) {
     int min_len = kWindow[cls], max_len = cls == 0 ? 7 : cls == 1 ? 15 : 64;
-    while (count[cls] < limit) {
-      size_t before = seen.size();
-      add(random_bytes(bench, bench.uniform(min_len, max_len)));
-      if (seen.size() > before) count[cls]++;
-    }
+    while (count[cls] < limit) add(cls, random_bytes(bench, bench.uniform(min_len, max_len)));
   }
   return set;
 }
@@ -628,6 +619,29 @@ std::vector<Beat> every_offset(Bench& bench, int bank, int packets, int length, 
   return beats;
 }
 
+// Class-2 candidates at start 100 * lane + packet in every lane, filled over random bytes
+std::vector<Beat> class2_packets(Bench& bench, int bank, int packets, uint32_t& pkt_num,
+                                 const std::function<void(Candidate&, int)>& fill) {
+  std::vector<Beat> beats;
+  for (int packet = 0; packet < packets; packet++) {
+    Beat beat;
+    beat.pkt_num = pkt_num;
+    for (int lane = 0; lane < kLanes; lane++) {
+      Candidate cand;
+      cand.bank = bank;
+      cand.cls = 2;
+      cand.start = 100 * lane + packet;
+      cand.bytes = random_bytes(bench, kMaxString);
+      fill(cand, lane);
+      beat.valid[lane] = true;
+      beat.cands[lane] = cand;
+    }
+    beats.push_back(beat);
+    end_packet(beats, pkt_num);
+  }
+  return beats;
+}
+
 thr::RuleSet all_a_rule_set(int group) {
   thr::RuleSet set;
   for (int base : {4, 8, 16})
@@ -673,6 +687,17 @@ bool build(Bench& bench, const thr::RuleSet& set, thr::BuiltTables& built, std::
     return false;
   }
   return true;
+}
+
+// Window of a class-2 group that fills a whole chain
+std::vector<uint8_t> longest_group(const thr::RuleSet& set, const thr::BuiltTables& tables, std::string& error) {
+  Reference probe;
+  probe.load(set, tables);
+  std::vector<uint8_t> window;
+  for (const auto& [key, members] : probe.groups[2])
+    if (members.size() == kLongestGroup) window = key;
+  if (window.empty()) error = "no group of " + std::to_string(kLongestGroup) + " strings";
+  return window;
 }
 
 // Chain of nine buckets: the builder's eight, then one more linked by hand
@@ -850,41 +875,24 @@ int main(int argc, char** argv) {
     ok = build(bench, set, chain, error);
     std::vector<uint8_t> window;
     if (ok) {
-      Reference probe;
-      probe.load(set, chain);
-      for (const auto& [key, members] : probe.groups[2])
-        if (members.size() == kLongestGroup) window = key;
+      window = longest_group(set, chain, error);
       uint32_t extra_id = 2 * kBuild.class_strings + kBuild.class_strings - 1;
       ok = !window.empty() && extend_chain(chain.image, window, extra_id, error) &&
            bench.load_bank(0, chain.image, error);
-      if (window.empty()) error = "no group of " + std::to_string(kLongestGroup) + " strings";
     }
     if (ok) {
       refs[0].load(set, chain);
       bench.clear_chain_errors();
-      std::vector<Beat> beats;
-      for (int packet = 0; packet < 20; packet++) {
-        Beat beat;
-        beat.pkt_num = pkt_num;
-        for (int lane = 0; lane < kLanes; lane++) {
-          Candidate cand;
-          cand.cls = 2;
-          cand.start = 100 * lane + packet;
-          cand.bytes = random_bytes(bench, kMaxString);
-          std::copy(window.begin(), window.end(), cand.bytes.begin());
-          if (lane == 1) {
-            for (int byte = 16; byte < 20; byte++) cand.bytes[byte] = 0x5a;
-          } else {
-            const auto& members = refs[0].groups[2].at(window);
-            const auto& bytes = members[bench.uniform(0, members.size() - 1)].second;
-            std::copy(bytes.begin(), bytes.end(), cand.bytes.begin());
-          }
-          beat.valid[lane] = true;
-          beat.cands[lane] = cand;
+      auto beats = class2_packets(bench, 0, 20, pkt_num, [&](Candidate& cand, int lane) {
+        std::copy(window.begin(), window.end(), cand.bytes.begin());
+        if (lane == 1) {
+          for (int byte = 16; byte < 20; byte++) cand.bytes[byte] = 0x5a;
+        } else {
+          const auto& members = refs[0].groups[2].at(window);
+          const auto& bytes = members[bench.uniform(0, members.size() - 1)].second;
+          std::copy(bytes.begin(), bytes.end(), cand.bytes.begin());
         }
-        beats.push_back(beat);
-        end_packet(beats, pkt_num);
-      }
+      });
       ok = bench.run(beats, refs, 1.0, 0.7, error);
       printf("  %llu chain error pulses\n", (unsigned long long)bench.chain_errors());
       if (ok && bench.chain_errors() == 0) ok = false, error = "chain error never pulsed";
@@ -900,37 +908,19 @@ int main(int argc, char** argv) {
     std::vector<uint8_t> window;
     std::set<uint32_t> removed;
     if (ok) {
-      Reference probe;
-      probe.load(set, chain);
-      for (const auto& [key, members] : probe.groups[2])
-        if (members.size() == kLongestGroup) window = key;
+      window = longest_group(set, chain, error);
       ok = !window.empty() && break_chain(chain.image, window, 3, removed, error) &&
            bench.load_bank(1, chain.image, error);
-      if (window.empty()) error = "no group of " + std::to_string(kLongestGroup) + " strings";
     }
     if (ok) {
       refs[1].load(set, chain, removed);
       Reference full;
       full.load(set, chain);
       const auto& members = full.groups[2].at(window);
-      std::vector<Beat> beats;
-      for (int packet = 0; packet < 40; packet++) {
-        Beat beat;
-        beat.pkt_num = pkt_num;
-        for (int lane = 0; lane < kLanes; lane++) {
-          Candidate cand;
-          cand.bank = 1;
-          cand.cls = 2;
-          cand.start = 100 * lane + packet;
-          cand.bytes = random_bytes(bench, kMaxString);
-          const auto& bytes = members[bench.uniform(0, members.size() - 1)].second;
-          std::copy(bytes.begin(), bytes.end(), cand.bytes.begin());
-          beat.valid[lane] = true;
-          beat.cands[lane] = cand;
-        }
-        beats.push_back(beat);
-        end_packet(beats, pkt_num);
-      }
+      auto beats = class2_packets(bench, 1, 40, pkt_num, [&](Candidate& cand, int) {
+        const auto& bytes = members[bench.uniform(0, members.size() - 1)].second;
+        std::copy(bytes.begin(), bytes.end(), cand.bytes.begin());
+      });
       Bench::RunStats stats;
       ok = bench.run(beats, refs, 1.0, 0.7, error, &stats);
       printf("  %zu strings past the gap, %llu events\n", removed.size(), (unsigned long long)stats.events);
