@@ -71,6 +71,17 @@ Testbenches
 (CI uses four), and ``UNIT_COVERAGE=1`` to build every unit test instrumented while the
 top level stays plain. Each target's output is printed whole when it ends.
 
+The correlator testbench checks each match record against the order in which the end
+markers of the packets were sent, so a record of a packet fails when a record of a later
+packet has already left.
+
+The parser testbench fails unless it reads every pcap in ``dv/tests/cases/`` whole, and
+an empty record counts as a case not read, because it cannot be sent as a frame. Frames
+are numbered by their record in the file, so a MAC-error mark listed in the cases'
+``README.rst`` stays on its frame, and a mark that names no frame of its file fails. A
+missing ``README.rst`` or MAC errors section fails the parser testbench and stops the
+top-level tests that send the cases (``parser_cases`` and ``rules_basic``).
+
 Coverage
 --------
 
@@ -511,7 +522,7 @@ title that ``make test-flow`` prints for them.
      - ``c_verdict_overflow`` to ``c_verdict_gen_bit``
    * - Match records: one for each fired rule, all of a packet before any of the next
      - Every top-level test compares the match stream with the model.
-       ``make test-correlator`` (match stream held), ``make formal``
+       ``make test-correlator`` (record order, match stream held), ``make formal``
        (``correlator_match-prove``)
      - Formal cover ``c_watched_in_order``
    * - Parser: two VLAN tags, IPv4 with options, IPv6, TCP and UDP, a packet every two
@@ -1200,16 +1211,9 @@ Known gaps
   events, candidates). ``perf_bloom_rate`` compares each candidate with the model's
   window hits, but the specification does not make the counter exact, so the counter
   itself is not compared for equality.
-- The correlator testbench checks that records of one packet are not interleaved with
-  another's, but not that a later packet's records never precede an earlier packet's.
-  The top-level scoreboard checks that order.
 - The flow manager testbench zeroes bytes 44 to 55 (the tail hit vector and its stamp)
   before it compares a context image. Only the top-level context image check compares
   them.
-- The parser testbench's pcap reader skips an empty record without advancing the frame
-  index used for the MAC-error marks, and the top-level ``mac_error_frames`` marks no
-  frame if the cases' ``README.rst`` is missing. Neither case occurs with the committed
-  cases, and nothing checks the count of cases read.
 - ``control_under_traffic`` aims some ``CTRL`` writes at a response while ingress is
   stalled inside a frame, but at seed 1 none landed there in either build, and the test
   does not require one.

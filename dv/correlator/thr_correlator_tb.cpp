@@ -190,6 +190,8 @@ class Bench {
   size_t records_wanted_ = 0;
   std::set<uint16_t> closed_records_;
   int last_record_pkt_ = -1;
+  std::map<uint16_t, uint64_t> end_order_;
+  uint64_t last_record_order_ = 0;
   int reported_ = 0;
 };
 
@@ -309,6 +311,17 @@ void Bench::sample() {
     check(closed_records_.count(pkt) == 0,
           "record of packet " + std::to_string(pkt) + " after a record of a later packet");
     if (last_record_pkt_ >= 0 && last_record_pkt_ != pkt) closed_records_.insert(uint16_t(last_record_pkt_));
+
+    // Check the packet against the order its end markers were sent in
+    auto sent = end_order_.find(pkt);
+    if (sent == end_order_.end()) {
+      check(false, "record of packet " + std::to_string(pkt) + ", which has no end marker queued");
+    } else {
+      check(last_record_pkt_ < 0 || sent->second >= last_record_order_,
+            "record of packet " + std::to_string(pkt) + " after a record of packet " +
+                std::to_string(last_record_pkt_) + ", whose end marker was sent later");
+      last_record_order_ = sent->second;
+    }
     last_record_pkt_ = pkt;
     records_[pkt].push_back(rule);
     records_seen_++;
@@ -589,6 +602,7 @@ void Bench::send_frame(const std::vector<uint8_t>& frame, bool mac_error, bool r
                          ? std::vector<bool>(kBuild.header_classes, false)
                          : thr::class_vector(kBuild, model_.bank(bank), result.parse.header));
   expected_.push_back({result.pkt_num, result.verdict.pack(), result.rules});
+  end_order_[result.pkt_num] = order;
   want_records_[result.pkt_num] = result.rules;
   records_wanted_ += result.rules.size();
 }
@@ -629,6 +643,8 @@ bool Bench::drain(const char* name) {
   want_records_.clear();
   closed_records_.clear();
   last_record_pkt_ = -1;
+  end_order_.clear();
+  last_record_order_ = 0;
   records_seen_ = records_wanted_ = 0;
   return true;
 }

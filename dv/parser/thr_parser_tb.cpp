@@ -260,9 +260,9 @@ class FrameMaker {
   std::mt19937 rng_;
 };
 
-// Frames listed with MAC errors in the cases README, by pcap file name
-std::map<std::string, std::set<int>> read_mac_errors(const std::string& directory) {
-  std::map<std::string, std::set<int>> errors;
+// Frames listed with MAC errors in the cases README, by pcap file name. False when the
+// README or its MAC errors section is missing, because no frame could be marked then.
+bool read_mac_errors(const std::string& directory, std::map<std::string, std::set<int>>& errors) {
   std::ifstream in(directory + "/README.rst");
   std::string line;
   std::string file;
@@ -286,11 +286,14 @@ std::map<std::string, std::set<int>> read_mac_errors(const std::string& director
       file.clear();
     }
   }
-  return errors;
+  return in_section;
 }
 
 // Classic pcap files, either byte order, micro- or nanosecond stamps
-bool read_pcap(const std::string& path, std::vector<Frame>& frames, const std::set<int>& mac_errors) {
+bool read_pcap(const std::string& path, std::vector<Frame>& frames, const std::set<int>& mac_errors,
+               int& records, std::vector<int>& empty) {
+  records = 0;
+  empty.clear();
   std::ifstream in(path, std::ios::binary);
   uint8_t header[24];
   if (!in.read(reinterpret_cast<char*>(header), 24)) return false;
@@ -310,20 +313,27 @@ bool read_pcap(const std::string& path, std::vector<Frame>& frames, const std::s
     return swap ? big : little;
   };
   uint8_t record[16];
-  int index = 0;
   while (in.read(reinterpret_cast<char*>(record), 16)) {
+    const int index = records++;
     uint32_t length = word(record + 8);
     if (length > 262144) return false;
     Frame frame;
     frame.bytes.resize(length);
     if (length && !in.read(reinterpret_cast<char*>(frame.bytes.data()), length)) return false;
-    if (frame.bytes.empty()) continue;
+
+    // Skip an empty record but keep its number, so the marks of later frames stay on them
+    if (frame.bytes.empty()) {
+      empty.push_back(index);
+      continue;
+    }
     if (frame.bytes.size() > size_t(MAX_FRAME)) frame.bytes.resize(MAX_FRAME);
     frame.beat_error.assign((frame.bytes.size() + BEAT_BYTES - 1) / BEAT_BYTES, mac_errors.count(index) > 0);
-    frame.origin = std::filesystem::path(path).filename().string() + " #" + std::to_string(index++);
+    frame.origin = std::filesystem::path(path).filename().string() + " #" + std::to_string(index);
     frames.push_back(frame);
   }
-  return true;
+
+  // Refuse a record header cut short at the end of the file
+  return in.gcount() == 0;
 }
 
 class Bench {
@@ -723,20 +733,40 @@ int main(int argc, char** argv) {
   // Captured traffic
   std::vector<Frame> captured;
   int files = 0;
+  int read_whole = 0;
   if (std::filesystem::is_directory(cases)) {
     std::vector<std::string> paths;
     for (const auto& entry : std::filesystem::directory_iterator(cases)) {
       if (entry.path().extension() == ".pcap") paths.push_back(entry.path().string());
     }
     std::sort(paths.begin(), paths.end());
-    auto mac_errors = read_mac_errors(cases);
+    std::map<std::string, std::set<int>> mac_errors;
+    report(read_mac_errors(cases, mac_errors), "MAC errors section in " + cases + "/README.rst");
+    std::set<std::string> names;
     for (const auto& path : paths) {
       ++files;
       std::string file = std::filesystem::path(path).filename().string();
-      report(read_pcap(path, captured, mac_errors[file]), "read " + path);
+      names.insert(file);
+      int records = 0;
+      std::vector<int> empty;
+      bool ok = read_pcap(path, captured, mac_errors[file], records, empty);
+      report(ok, "read " + path);
+      for (int index : empty) report(false, file + " frame " + std::to_string(index) + " is empty");
+
+      // Every mark must land on a frame that is sent
+      for (int index : mac_errors[file]) {
+        bool sent = index < records && std::find(empty.begin(), empty.end(), index) == empty.end();
+        report(sent, file + " has no frame " + std::to_string(index) + " to mark with a MAC error");
+      }
+      if (ok && empty.empty()) ++read_whole;
+    }
+    for (const auto& [file, marks] : mac_errors) {
+      if (!marks.empty() && !names.count(file)) report(false, "MAC errors listed for " + file + ", which is missing");
     }
   }
-  std::printf("pcap: %d files, %zu frames from %s\n", files, captured.size(), cases.c_str());
+  std::printf("pcap: %d of %d cases read whole, %zu frames from %s\n", read_whole, files, captured.size(),
+              cases.c_str());
+  report(files > 0 && read_whole == files, "every pcap case read whole");
   report(!captured.empty(), "pcap cases present");
 
   auto restart = [&]() {

@@ -210,7 +210,9 @@ std::vector<std::string> list_cases(const std::string& suffix) {
 // Frames that the case list marks with a MAC error, by pcap name
 std::map<std::string, std::set<size_t>> mac_error_frames() {
   std::map<std::string, std::set<size_t>> marked;
-  std::ifstream readme(std::string(kCasesDir) + "/README.rst");
+  const std::string path = std::string(kCasesDir) + "/README.rst";
+  std::ifstream readme(path);
+  if (!readme) throw TestFailure("cannot open " + path + " for the MAC-error marks");
   std::string line, file;
   bool in_section = false;
   while (std::getline(readme, line)) {
@@ -233,6 +235,7 @@ std::map<std::string, std::set<size_t>> mac_error_frames() {
     while (numbers >> frame) marked[file].insert(frame);
     file.clear();
   }
+  if (!in_section) throw TestFailure(path + " has no MAC errors section");
   return marked;
 }
 
