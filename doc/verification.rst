@@ -409,9 +409,17 @@ flow tracking off and then on, and the first three rounds turn flow tracking off
 While it is on, the test also writes ``ERR_STATUS``, ``GEN_NUMBER`` (which must be
 refused), the table access registers and a shadow table entry, which is read back.
 Every verdict, match record and counter is compared with the model. The test fails
-when fewer than three ``CTRL`` responses fell on the first, middle or last beat or
-between frames, and when the model saw no fired rule, no packet with a context or no
-packet left uninspected.
+when fewer than three ``CTRL`` responses fell on the first, middle or last beat,
+between frames or while the source held ingress inside a frame, and when the model saw no
+fired rule, no packet with a context or no packet left uninspected.
+
+A write aimed at a stall inside a frame waits for a cycle in which a beat other than the
+last of its frame is taken. The testbench then keeps ``i_s_axis_tvalid`` low until it
+has seen the write response, so the response falls on the stall whatever the response
+latency. The frame in progress keeps the old ``INSPECT_EN`` and the next frame takes the
+new one, as the model decides. One of the seven ``FLOW_EN`` changes is aimed the same
+way. Run alone at seed 1 with ``dv/tb/run_top.sh``, the test landed 14 ``CTRL``
+responses on such a stall in each build.
 
 ``FLOW_EN`` has no exact packet boundary (see the Control section of the interface
 specification), so the test changes it only while no inspected packet is in flight. A
@@ -655,7 +663,7 @@ Where requests meet
      - As for match records above
      - Formal cover ``c_watched_in_order``
    * - A write of ``CTRL`` while traffic flows, with its response on any beat of a
-       frame or between frames
+       frame, between frames or while the source holds ingress inside a frame
      - Top-level ``control_under_traffic``, control test ``ctrl_timing``, the control
        assertions of Assertions in simulation
      - None
@@ -1214,6 +1222,3 @@ Known gaps
 - The flow manager testbench zeroes bytes 44 to 55 (the tail hit vector and its stamp)
   before it compares a context image. Only the top-level context image check compares
   them.
-- ``control_under_traffic`` aims some ``CTRL`` writes at a response while ingress is
-  stalled inside a frame, but at seed 1 none landed there in either build, and the test
-  does not require one.

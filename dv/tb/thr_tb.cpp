@@ -112,6 +112,7 @@ void Bench::begin_test(const std::string& test, uint64_t budget) {
   reset_output_errors = 0;
   check_reset_outputs = false;
   ingress_gap_percent = 0;
+  ingress_hold = false;
   egress_ready = Readiness{};
   match_ready = Readiness{};
   memory_.config() = ContextMemory::Config{};
@@ -209,7 +210,7 @@ void Bench::drive() {
   int beat_bytes = build_.beat_bytes;
 
   // Present the next ingress beat
-  if (!in_reset_ && !in_valid_ && !pending_.empty()) {
+  if (!in_reset_ && !in_valid_ && !ingress_hold && !pending_.empty()) {
     in_valid_ = ingress_gap_percent == 0 ||
                 rand_percent(rng_) >= static_cast<uint32_t>(ingress_gap_percent);
   }

@@ -217,7 +217,9 @@ class Bench {
   // Ingress
   void send(const Frame& frame);
   bool ingress_idle() const { return pending_.empty() && !in_valid_; }
+  bool ingress_valid() const { return in_valid_; }
   int ingress_gap_percent = 0;
+  bool ingress_hold = false;  // raise no new beat, a beat already presented stays until taken
   uint64_t ingress_beats = 0;
   uint64_t ingress_stalls = 0;
   uint64_t ingress_packets() const { return next_sequence_; }

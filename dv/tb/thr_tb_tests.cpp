@@ -1465,6 +1465,15 @@ class ControlTraffic {
       // Stop feeding so that ingress runs dry just before the response
       feed = false;
       for (int wait = 0; queued_beats() - taken() > latency_ - 1 && wait < 10000; ++wait) tick(false);
+    } else if (aim == kInsideFrame) {
+      // Hold the source after a beat taken inside a frame until the response is seen. The hold starts only
+      // once the last beat presented was taken, because a presented beat cannot be withdrawn.
+      for (int wait = 0; wait < 200; ++wait) {
+        top_up(kBeatsAhead);
+        if (!bench_.ingress_valid() && !frame_starts_at(taken())) break;
+        tick();
+      }
+      bench_.ingress_hold = true;
     } else {
       for (int wait = 0; wait < 200; ++wait) {
         top_up(latency_ + kBeatsAhead);
@@ -1489,6 +1498,7 @@ class ControlTraffic {
     bench_.check(bench_.last_write_resp() == expect, "write of " + hex(data) + " to " + hex(address) + " at the " +
                                                          kWritePointNames[point] + " answered " +
                                                          std::to_string(bench_.last_write_resp()));
+    bench_.ingress_hold = false;
     return point;
   }
 
@@ -1621,6 +1631,7 @@ class ControlTraffic {
 // context either way.
 void test_control_under_traffic(Bench& bench) {
   constexpr int kRounds = 4;
+  constexpr int kMinLandings = 3;
   std::vector<std::vector<uint8_t>> strings = draw_strings(bench);
   for (const auto& string : draw_strings(bench)) strings.push_back(string);
   thr::TableImage image = build_image(bench, string_rule_set(strings, 500));
@@ -1628,15 +1639,16 @@ void test_control_under_traffic(Bench& bench) {
   std::array<std::array<int, kWritePoints>, 2> landed{};  // CTRL writes that keep and change FLOW_EN
   int other_writes = 0;
   uint32_t ctrl = 0;
-  uint64_t beat_points = 0;
+  uint64_t aimed = 0;
   size_t flow_changes = 0;
-  const WritePoint flow_points[] = {kFirstBeat, kLastBeat,    kBetweenFrames, kMiddleBeat,
-                                    kFirstBeat, kOneBeatFrame, kBetweenFrames};
+  const WritePoint frame_points[] = {kFirstBeat, kMiddleBeat, kLastBeat, kOneBeatFrame, kInsideFrame};
+  const WritePoint flow_points[] = {kFirstBeat,   kLastBeat,     kBetweenFrames, kMiddleBeat,
+                                    kInsideFrame, kOneBeatFrame, kBetweenFrames};
 
-  // Cycle through the beat points and put about one write in five between frames
+  // Cycle through the points of a frame and put about one write in five between frames
   auto aim = [&] {
     if (bench.draw() % 5 == 0) return kBetweenFrames;
-    return static_cast<WritePoint>(beat_points++ % kBetweenFrames);
+    return frame_points[aimed++ % std::size(frame_points)];
   };
   auto write_ctrl = [&](uint32_t value) {
     bool flow_change = ((value ^ ctrl) & THR_CTRL_FLOW_EN_MASK) != 0;
@@ -1724,9 +1736,10 @@ void test_control_under_traffic(Bench& bench) {
     int total = landed[0][point] + landed[1][point];
     points += std::string(point ? ", " : "") + kWritePointNames[point] + " " + std::to_string(total) + " (" +
               std::to_string(landed[1][point]) + " changing FLOW_EN)";
-    if (point != kOneBeatFrame && point != kInsideFrame) {
-      bench.check(total >= 3, "only " + std::to_string(total) + " CTRL write responses fell on the " +
-                                  kWritePointNames[point]);
+    if (point != kOneBeatFrame) {
+      bench.check(total >= kMinLandings, "only " + std::to_string(total) + " CTRL write responses at the point " +
+                                             kWritePointNames[point] + ", " + std::to_string(kMinLandings) +
+                                             " required");
     }
   }
   bench.note("register write latency " + std::to_string(traffic.latency()) + " cycles, " +
