@@ -313,8 +313,8 @@ No top-level test reaches ``c_counter_snapshot_carry``. The counters are read-on
 clear only at reset, so the only way to a carry is to count up to it. The counter that
 grows fastest is the byte counter, which needs 2^32 bytes to leave egress. That takes
 134,217,728 cycles at a full beat every cycle in the large build and twice as many in
-the small one. The large top-level testbench runs at about 3,500 cycles per second of
-processor time, so the carry would take over ten hours. The point is left to the
+the small one, and the large top-level testbench simulates a few thousand cycles per
+second, so the carry would take many hours. The point is left to the
 control testbench, which drives the counter events itself. It counts counter 3 through
 six carries into the high half and issues back-to-back low and high reads from 30
 cycles before each carry to 30 after, each carry starting one cycle later than the one
@@ -396,7 +396,7 @@ verdict and match record is compared with the model.
 Every test also counts the offsets whose windows can hit, those of the payload and those
 that start in the carried tail and reach it. It fails when a class passes fewer
 candidates than its count, because a hitting window without a candidate could hide a
-string. At seed 1 the candidates of each class equalled the count in both builds.
+string. In ``make test-top`` at seed 1 the candidates of each class equalled the count in both builds.
 
 Control writes under traffic
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -439,7 +439,7 @@ Segments without payload after a swap
 ``review_pure_acks_after_swap`` swaps while the tail windows of 512 (128) flows all hit
 and then sends rounds of pure ACKs on every flow. Ingress must take them at one beat per
 cycle with no stall, and a pure ACK measured alone must leave within the 48 cycles of
-``latency_64`` and raise no Bloom candidate. At seed 1 the test passes at 1.000 beats
+``latency_64`` and raise no Bloom candidate. In ``make test-top`` at seed 1 the test passes at 1.000 beats
 per cycle, with 42 cycles (large) and 46 cycles (small) and no candidate. It ends with a
 FIN without payload on every flow, which must raise no candidate and must not move the
 stamp in the model, and the context image check then reads the write-backs.
@@ -449,7 +449,7 @@ starts at every position from -63 to -1, then sends a swap, a FIN without payloa
 segment P1 with the rest of the string. It uses strings of 7, 15 and 64 bytes, one in
 each Bloom class. The generations alternate between tables with and without the strings,
 and the rules fired in the model must equal the count worked out from the string
-positions and generations (94 in both builds at seed 1).
+positions and generations (94 in both builds in ``make test-top`` at seed 1).
 
 The unit testbenches check the same segments in isolation:
 
@@ -488,7 +488,7 @@ only reported, because the rate target is stated for random payload.
 
 ``perf_bloom_rate`` counts the windows that hit in the model's Bloom tables and fails
 when a class passes fewer candidates than that count, as well as when its rate is above
-the bound. At seed 1 the candidates equalled the model's window hits in every class of
+the bound. In ``make test-top`` at seed 1 the candidates equalled the model's window hits in every class of
 both builds.
 
 Requirements
