@@ -32,16 +32,59 @@ specification (`doc/interface.rst`).
 
 ## Features
 
+Rates are in beats per cycle, so 1.000 is line rate. A count written as 512 (128) gives
+the large build first and the small build in parentheses. Top-level figures come from
+`make test-top` at seed 1. A capacity has no target, and it counts as measured when the
+named test loads it full.
+
+| Feature | Large | Small | Target | Measured by |
+| --- | --- | --- | --- | --- |
+| Strings in all | 3,136 | 784 | | `make test-top`, `perf_full_tables` |
+| Strings per Bloom class | 1,024 | 256 | | `make test-tables`, full classes in prefix groups of 2 to 7, 9 and 17 |
+| Short strings of one to three bytes | 64 | 16 | | `make test-top`, `perf_short_bytes` (every entry one byte) |
+| Strings that share a first window (prefix group) | 40 | 40 | | `make test-top`, `perf_all_hits_chain` |
+| Rules of up to four strings | 4,096 | 1,024 | | `make test-top`, `perf_full_tables` |
+| Rule-list words | 8,192 | 2,048 | | not measured full, `make test-tables` checks that 4,096 (1,024) rules of four strings fit |
+| Header classes, address entries, port ranges | 256, 64, 64 | 64, 16, 16 | | `make test-top`, `perf_full_tables`, and `make test-classifier` |
+| Frame length | 1 to 9,216 bytes | 1 to 9,216 bytes | | not measured |
+| Flow contexts in memory | 65,536 | 16,384 | | not measured |
+| Context cache entries | 512 | 128 | | `make test-top`, `perf_full_tables`, and `make test-flow`, "throughput, every flow hitting, 64-byte frames" |
+| Outstanding context reads | 64 | 32 | | `make test-flow`, "throughput, every context missing at 100 cycles, 256-byte frames" (`c_flow_read_slots_busy`) |
+| Verifier lanes | 4 | 2 | | not measured |
+| Packets between first ingress beat and verdict | 64 | 64 | | not measured |
+| Packet buffer | 1,024 beats, 512 packets | 1,024 beats, 512 packets | | `make test-egress`, phases `beat_limit` and `packet_limit` |
+| Verdict FIFO | 512 verdicts | 512 verdicts | | `make test-egress`, phase `verdict_queue_full` (the top-level `verdict_fifo_full` does not fill it, see Known issues) |
+| Back-to-back 64-byte frames, flow tracking off, no rules | 1.000 | 1.000 | 1 | `make test-top`, `throughput_64`, and `make test-parser`, `rate-64` |
+| Full tables, 512 (128) flows, 64, 128, 256, 512, 1,514, 9,000-byte and random frames | 1.000 each | 1.000 each | 1 | `make test-top`, `perf_full_tables` |
+| One-byte short table, 64, 128, 256, 512-byte frames | 1.000, 0.734, 0.918, 1.000, missed at 128 and 256 bytes, see Known issues | 1.000 each | 1 | `make test-top`, `perf_short_bytes` |
+| One-byte short table, 1,514, 9,000-byte and random frames | 1.000 | 1.000 | 1 | `make test-top`, `perf_short_bytes` |
+| Every context missing at 100-cycle latency, 256-byte and random 256 to 9,000-byte frames | 1.000, 1.000 | 1.000, 1.000 | 1 | `make test-top`, `perf_context_miss` |
+| Ingress stall cycles, one 9,000-byte frame then 200 64-byte frames | 0 | 0 | 0 | `make test-top`, `jumbo_then_small` |
+| Header records per cycle, classifier, and flow manager with 512 (128) flows hitting | 0.500, 0.500 | 0.500, 0.501 | 0.5 | `make test-classifier`, "full rate", and `make test-flow`, "throughput, every flow hitting, 64-byte frames" |
+| 64-byte frame, first ingress beat to last egress beat | 44 cycles | 48 cycles | at most 48 cycles | `make test-top`, `latency_64` |
+| Bloom candidates per offset, classes 0, 1, 2, full tables, random payload | 2.05, 2.02, 1.97 x 10^-4 | 1.93, 1.79, 1.99 x 10^-4 | at most 3.66 x 10^-4 | `make test-top`, `perf_bloom_rate` |
+| Every offset hits, prefix groups of four | 4.61% of line rate (23.6 cycles per beat) | 4.61% (23.6) | above 4% | `make test-top`, `perf_all_hits` |
+| Every offset hits, nested groups of five in one bucket | 4.61% (23.6) | 4.61% (23.6) | above 4% | `make test-top`, `perf_all_hits_nested` |
+| Every offset hits, eight-bucket chains of 40 strings | 0.60% (180.4), missed, see Known issues | 0.61% (179.4), missed, see Known issues | above 4% | `make test-top`, `perf_all_hits_chain` |
+| Every offset hits, a distinct prefix group at every offset, 256, 128, 1,500-byte frames | 0.68%, 1.44%, 2.78%, missed, see Known issues | 4.48%, 2.78%, 4.45%, missed at 128 bytes, see Known issues | above 4% | `make test-top`, `review_all_hits_distinct` |
+| Held ingress cycles after a swap under 512 (128) flows of 64-byte frames | 427 (budget 1,024) | 0 (budget 384) | 2 (3) per flow | `make test-top`, `swap_all_flows` |
+| Pure ACKs after a swap on 512 (128) flows whose tail windows all hit | 1.000, 42 cycles, no candidate | 1.000, 46 cycles, no candidate | 1, at most 48 cycles | `make test-top`, `review_pure_acks_after_swap` |
+| A FIN alone after a swap, then a segment, tail starts -63 to -1 for a string of each class | 94 rules of 94 expected | 94 of 94 | every rule | `make test-top`, `review_fin_after_swap` |
+| Verdicts and match records, one record per fired rule, in packet order | compared with the model | compared with the model | no missed or false rule | every test of `make test-top`, and `make formal`, `correlator_match-prove` |
+| Match stream rate | not measured | not measured | one record per cycle | not measured |
+| Counters of 64 bits, read as snapshots | 23 | 23 | | `make test-top`, `counters`, and `make test-egress`, control test `counters` (carry into the high word only there, see Known issues) |
+| C register header `sw/thr_regs.h` | every register, field, counter and table word | every register, field, counter and table word | | `make test-top`, `register_header` |
+
 | Unit | What it does |
 | --- | --- |
-| Parser | Ethernet with up to two VLAN tags, IPv4 with options, IPv6, TCP and UDP, every flag of the specification, a new frame every two beats, payload realigned to lane 0 with Ethernet padding removed |
-| Header classifier | Address, port-range and class tables in two banks, source and destination fields compared in two steps with one compare bank, a header every two cycles, class vector into a 64-deep FIFO |
+| Parser | Ethernet with up to two VLAN tags, IPv4 with options, IPv6 without extension headers, TCP and UDP, every flag of the specification, a new frame every two beats, payload realigned to lane 0 with Ethernet padding removed |
+| Header classifier | Address, port-range and class tables in two banks, source and destination fields compared in two steps with one compare bank, class vector into a 64-deep FIFO |
 | Flow context manager | CRC-32 flow hash, fully associative context cache with a pipelined CAM and clock replacement, read slots with out-of-order returns, write-back buffer, the eight-row sequence table and one commit point per packet, read and write errors |
 | Window matcher | Carried tail restored from the cache with forwarding of pending tail writes, short comparator with any four events of a packet a transfer, three Bloom classes with four H3 hashes on tables replicated per offset, tail hit vector, candidate builder that sends each class's candidates in rising start position |
 | Candidate queue and verifier lanes | 64-deep lane-wide queue, lanes with their own displacement tables and signature stores of 256 (64) five-entry buckets per class, chains of up to eight buckets, a registered access per store slice, merge back to dispatch order with five event slots per lane |
 | Rule correlator | Event filter on every lane's events each cycle, eight expanders over 16 rule-list banks, 32 rule-table and scoreboard banks with slot windows and the class check, verdict builder and match stream |
-| Packet buffer and egress | 1,024 beats, 512 verdicts, frames released in order with the verdict on the last beat |
-| Control | AXI4-Lite registers, indirect table access, generation swap with the pending rule, sticky errors, 23 64-bit counters read as snapshots |
+| Packet buffer and egress | Frames released in order with the verdict on the last beat |
+| Control | AXI4-Lite registers, indirect table access, generation swap with the pending rule, sticky errors, counter snapshots |
 
 Software sees the block through the C register header `sw/thr_regs.h`, which the
 top-level testbench uses for every register access. The flow context protocol was
@@ -108,26 +151,8 @@ and their depths.
 
 ## Measured results
 
-Every figure below was measured on this release's RTL, the top-level ones by
-`make test-top` at seed 1.
-
-| Figure | Large | Small | Target |
-| --- | --- | --- | --- |
-| Back-to-back 64-byte frames, flow tracking off, no rules (`throughput_64`) | 1.000 beats per cycle | 1.000 | 1 |
-| Ingress stall cycles, one 9,000-byte frame then 200 64-byte frames (`jumbo_then_small`) | 0 | 0 | 0 |
-| 64-byte frame, first ingress beat to last egress beat (`latency_64`) | 44 cycles | 48 cycles | 48 |
-| Full tables, 512 (128) flows, 64, 128, 256, 512, 1,514, 9,000-byte and random frames (`perf_full_tables`) | 1.000 beats per cycle each | 1.000 each | 1 |
-| One-byte short table, 64, 128, 256, 512-byte frames (`perf_short_bytes`) | 1.000, 0.734, 0.918, 1.000 | 1.000 each | 1 |
-| One-byte short table, 1,514, 9,000-byte and random frames (`perf_short_bytes`) | 1.000 | 1.000 | 1 |
-| Every context missing at 100-cycle latency, 256-byte and random 256 to 9,000-byte frames (`perf_context_miss`) | 1.000, 1.000 | 1.000, 1.000 | 1 |
-| Bloom candidates per offset, classes 0, 1, 2, over a million offsets each, equal to the model's window hits (`perf_bloom_rate`) | 2.05, 2.02, 1.97 x 10^-4 | 1.93, 1.79, 1.99 x 10^-4 | at most 3.66 x 10^-4 |
-| Every offset hits, prefix groups of four (`perf_all_hits`) | 4.61% of line rate (23.6 cycles per beat) | 4.61% (23.6) | above 4% |
-| Every offset hits, nested groups of five in one bucket (`perf_all_hits_nested`) | 4.61% (23.6) | 4.61% (23.6) | above 4% |
-| Every offset hits, eight-bucket chains of 40 strings (`perf_all_hits_chain`) | 0.60% (180.4) | 0.61% (179.4) | above 4% |
-| Every offset hits, a distinct prefix group at every offset, 256, 128, 1,500-byte frames (`review_all_hits_distinct`) | 0.68%, 1.44%, 2.78% | 4.48%, 2.78%, 4.45% | above 4% |
-| Pure ACKs on 512 (128) flows whose tail windows all hit, after a swap (`review_pure_acks_after_swap`) | 1.000 beats per cycle, 42 cycles, no candidate | 1.000, 46 cycles, none | 1, 48 cycles |
-| A FIN alone after a swap, then a segment, tail starts -63 to -1 for a string of each class (`review_fin_after_swap`) | 94 rules of 94 expected | 94 of 94 | every rule |
-| Held ingress cycles after a swap under 512 (128) flows of 64-byte frames (`swap_all_flows`) | 427 (budget 1,024) | 0 (budget 384) | 2 (3) per flow |
+Every figure was measured on this release's RTL. The top-level figures are in the
+Features table, from `make test-top` at seed 1.
 
 `make soak` ran `random_soak` on seeds 11, 23, 37 and 41, 50,000 frames per build and
 seed with 25 table swaps each, and all eight runs passed with no difference in the
