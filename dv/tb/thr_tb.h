@@ -359,6 +359,9 @@ void set_plusargs(int argc, char** argv);
 // Value of a numeric plusarg +name=value, or fallback when it is absent
 uint64_t plusarg_number(const std::string& name, uint64_t fallback);
 
+// Draw from low to high, both included
+uint32_t pick(std::mt19937_64& rng, uint32_t low, uint32_t high);
+
 // Frame builders
 struct FrameOptions {
   int min_length = 1;

@@ -6,6 +6,7 @@
 
 #include "Vthr_top.h"
 #include "thr_tb.h"
+#include "thr_tb_traffic.h"
 
 namespace thr_tb {
 
@@ -25,22 +26,6 @@ constexpr int kTailFirst = 64;
 constexpr int kTailEnd = 127;
 
 using ContextImage = std::array<uint8_t, 128>;
-
-// Figures go on lines that start with the build and test, as the run script echoes them
-void figure(Bench& bench, const std::string& text) {
-  std::printf("%s %s: %s\n", bench.build().small ? "small" : "large", bench.test().c_str(), text.c_str());
-  std::fflush(stdout);
-}
-
-std::vector<uint8_t> random_bytes(std::mt19937_64& rng, size_t count) {
-  std::vector<uint8_t> bytes(count);
-  for (auto& byte : bytes) byte = static_cast<uint8_t>(rng());
-  return bytes;
-}
-
-uint32_t pick(std::mt19937_64& rng, uint32_t low, uint32_t high) {
-  return low + static_cast<uint32_t>(rng() % (high - low + 1));
-}
 
 bool chance(std::mt19937_64& rng, int percent) { return static_cast<int>(rng() % 100) < percent; }
 
@@ -125,11 +110,6 @@ Frame segment_frame(const FlowKey& key, uint32_t seq, uint8_t flags, const std::
   return frame;
 }
 
-uint32_t flow_index(const Bench& bench, const Frame& frame) {
-  thr::HeaderFields header = thr::parse_frame(frame.bytes, false, true).header;
-  return thr::flow_crc32(header) & ((1u << bench.build().flow_index_w) - 1);
-}
-
 bool uses_l4(const Frame& frame) {
   thr::HeaderFields header = thr::parse_frame(frame.bytes, false, true).header;
   return header.l4_valid && header.tcp;
@@ -149,7 +129,7 @@ std::vector<FlowKey> distinct_flows(Bench& bench, int count, uint8_t net, std::s
   std::vector<FlowKey> keys;
   for (uint32_t host = 1; static_cast<int>(keys.size()) < count; ++host) {
     FlowKey key = ipv4_key(net, host, static_cast<uint16_t>(1024 + host % 50000), 443);
-    uint32_t index = flow_index(bench, segment_frame(key, 0, 0x18, {}));
+    uint32_t index = context_index(bench, segment_frame(key, 0, 0x18, {}));
     if (!taken.insert(index).second) continue;
     keys.push_back(key);
   }
@@ -157,7 +137,7 @@ std::vector<FlowKey> distinct_flows(Bench& bench, int count, uint8_t net, std::s
 }
 
 // One TCP flow and its next sequence number
-struct Flow {
+struct KeyedFlow {
   FlowKey key;
   uint32_t next = 0;
 
@@ -170,55 +150,12 @@ struct Flow {
   }
 };
 
-// Tables
+// Bring-up and swap
 
-// Rule set of one rule per string, with rule IDs from first_rule
-thr::RuleSet one_rule_per_string(const std::vector<std::vector<uint8_t>>& strings, uint32_t first_rule) {
-  thr::RuleSet set;
-  for (size_t i = 0; i < strings.size(); ++i) {
-    thr::StringSpec string;
-    string.bytes = strings[i];
-    set.strings.push_back(string);
-    set.rules.push_back(thr::RuleSpec{first_rule + static_cast<uint32_t>(i), 0, {{static_cast<uint32_t>(i)}}});
-  }
-  set.classes.push_back(thr::ClassSpec{});
-  return set;
-}
-
-// Every image of a run draws the same seeds, so that reloads rewrite only what differs
-thr::TableImage image_of(Bench& bench, const thr::RuleSet& set) {
-  std::mt19937_64 rng(bench.table_seed);
-  thr::BuiltTables built = thr::build_tables(bench.build(), set, rng);
-  if (!built.ok) throw TestFailure("table builder refused the rule set: " + built.error);
-  return built.image;
-}
-
-void flow_bring_up(Bench& bench, const thr::TableImage& image) {
-  bench.reset();
-  bench.reg_write(THR_REG_CTX_BASE_LO, static_cast<uint32_t>(kContextBase));
-  bench.reg_write(THR_REG_CTX_BASE_HI, static_cast<uint32_t>(kContextBase >> 32));
-  bench.memory().set_region(kContextBase);
-  bench.load_tables(image);
-  bench.swap();
-  bench.set_ctrl(true, true);
-  bench.note("tables loaded, generation " + std::to_string(bench.model().gen_number()));
-}
+void flow_bring_up(Bench& bench, const thr::TableImage& image) { bring_up(bench, image, kContextBase, true, true); }
 
 void swap_now(Bench& bench) {
   bench.reg_write(THR_REG_GEN_CTRL, THR_PUT(THR_GEN_CTRL_SWAP, 1));
-}
-
-void drain_reporting(Bench& bench) {
-  uint64_t next_report = bench.cycle() + 200000;
-  while (bench.outstanding()) {
-    bench.tick();
-    if (bench.cycle() >= next_report) {
-      bench.note(std::to_string(bench.egress_packets) + " of " + std::to_string(bench.ingress_packets()) +
-                 " packets out");
-      next_report += 200000;
-    }
-  }
-  bench.drain();
 }
 
 // ERR_STATUS AXI bits against the errors the memory gave, then cleared
@@ -406,21 +343,21 @@ void swap_all_flows(Bench& bench) {
     first_strings.push_back(random_bytes(bench.rng(), length));
     second_strings.push_back(random_bytes(bench.rng(), length));
   }
-  flow_bring_up(bench, image_of(bench, one_rule_per_string(first_strings, 700)));
-  bench.load_tables(image_of(bench, one_rule_per_string(second_strings, 800)));
+  flow_bring_up(bench, build_image(bench, string_rule_set(first_strings, 700)));
+  bench.load_tables(build_image(bench, string_rule_set(second_strings, 800)));
   std::set<uint32_t> taken;
-  std::vector<Flow> all;
-  for (const FlowKey& key : distinct_flows(bench, flows, 20, taken)) all.push_back(Flow{key, static_cast<uint32_t>(bench.draw())});
+  std::vector<KeyedFlow> all;
+  for (const FlowKey& key : distinct_flows(bench, flows, 20, taken)) all.push_back(KeyedFlow{key, static_cast<uint32_t>(bench.draw())});
 
   // Warm every flow so that it carries a full tail
-  for (Flow& flow : all) flow.send(bench, random_bytes(bench.rng(), 100));
+  for (KeyedFlow& flow : all) flow.send(bench, random_bytes(bench.rng(), 100));
   drain_reporting(bench);
   bench.note(std::to_string(flows) + " flows warm");
 
   // One 64-byte frame per flow with every sink ready, for the stall count without a swap
   auto round = [&](int rounds) {
     for (int r = 0; r < rounds; ++r) {
-      for (Flow& flow : all) flow.send(bench, random_bytes(bench.rng(), 10));
+      for (KeyedFlow& flow : all) flow.send(bench, random_bytes(bench.rng(), 10));
     }
   };
   uint64_t stalls = bench.ingress_stalls;
@@ -464,15 +401,15 @@ void swap_tail_positions(Bench& bench) {
   }
 
   // Generation A holds fillers only, B the strings too, so each swap goes one way or the other
-  thr::TableImage without = image_of(bench, one_rule_per_string(fillers, 900));
+  thr::TableImage without = build_image(bench, string_rule_set(fillers, 900));
   std::vector<std::vector<uint8_t>> both = fillers;
   both.insert(both.end(), strings.begin(), strings.end());
-  thr::TableImage with = image_of(bench, one_rule_per_string(both, 900));
+  thr::TableImage with = build_image(bench, string_rule_set(both, 900));
   flow_bring_up(bench, without);
   bench.load_tables(with);
   std::set<uint32_t> taken;
-  std::vector<Flow> flows;
-  for (const FlowKey& key : distinct_flows(bench, 3, 30, taken)) flows.push_back(Flow{key, static_cast<uint32_t>(bench.draw())});
+  std::vector<KeyedFlow> flows;
+  for (const FlowKey& key : distinct_flows(bench, 3, 30, taken)) flows.push_back(KeyedFlow{key, static_cast<uint32_t>(bench.draw())});
   bench.egress_ready = Readiness{85, 1, 20};
   bench.match_ready = Readiness{85, 1, 20};
 
@@ -512,7 +449,7 @@ void swap_tail_positions(Bench& bench) {
       swap_now(bench);
       ++swaps;
       if (pass == 3) {
-        for (Flow& flow : flows) flow.send(bench, {}, 0x10);
+        for (KeyedFlow& flow : flows) flow.send(bench, {}, 0x10);
       }
       for (size_t c = 0; c < flows.size(); ++c) {
         const std::vector<uint8_t>& string = strings[c];
@@ -546,7 +483,7 @@ void swap_tail_positions(Bench& bench) {
   windows_in_tail();
   swap_now(bench);
   ++swaps;
-  for (Flow& flow : flows) flow.send(bench, {}, 0x10);
+  for (KeyedFlow& flow : flows) flow.send(bench, {}, 0x10);
   bench.drain();
   bench.wait_not_pending();
   figure(bench, std::to_string(swaps) + " swaps, tail starts -63 to -1 for strings of 7, 15 and 64 bytes, " +
@@ -559,15 +496,15 @@ void swap_tail_positions(Bench& bench) {
 void context_errors(Bench& bench) {
   std::vector<uint8_t> first = random_bytes(bench.rng(), 12);
   std::vector<uint8_t> second = random_bytes(bench.rng(), 40);
-  flow_bring_up(bench, image_of(bench, one_rule_per_string({first, second}, 1000)));
+  flow_bring_up(bench, build_image(bench, string_rule_set({first, second}, 1000)));
   bench.memory().config().read_latency = 150;
   bench.memory().config().latency_jitter = 30;
   bench.memory().config().interleave = true;
   std::set<uint32_t> taken;
-  std::vector<Flow> flows;
-  for (const FlowKey& key : distinct_flows(bench, 6, 40, taken)) flows.push_back(Flow{key, static_cast<uint32_t>(bench.draw())});
-  auto arm = [&](Flow& flow) {
-    uint32_t index = flow_index(bench, segment_frame(flow.key, 0, 0x18, {}));
+  std::vector<KeyedFlow> flows;
+  for (const FlowKey& key : distinct_flows(bench, 6, 40, taken)) flows.push_back(KeyedFlow{key, static_cast<uint32_t>(bench.draw())});
+  auto arm = [&](KeyedFlow& flow) {
+    uint32_t index = context_index(bench, segment_frame(flow.key, 0, 0x18, {}));
     bench.memory().fail_next_read(index);
     bench.context_read_errors.insert(index);
   };
@@ -735,7 +672,7 @@ class RandomRun {
       return;
     }
     Frame frame = follow_ < 0 && chance(rng_, 28) ? random_mix_frame() : flow_segment();
-    if (uses_l4(frame)) used_.insert(flow_index(bench_, frame));
+    if (uses_l4(frame)) used_.insert(context_index(bench_, frame));
     bench_.send(frame);
     ++frames;
   }
@@ -806,7 +743,7 @@ class RandomRun {
 
  private:
   struct State {
-    Flow flow;
+    KeyedFlow flow;
     uint32_t index = 0;
     std::vector<uint8_t> owed;  // string bytes the next in-order segment starts with
     bool fresh = true;
@@ -823,7 +760,7 @@ class RandomRun {
     key.dst_port = chance(rng_, 30) ? static_cast<uint16_t>(pick(rng_, 400, 500)) : 443;
     key.tags = chance(rng_, 20) ? static_cast<int>(pick(rng_, 1, 2)) : 0;
     state.flow.next = static_cast<uint32_t>(rng_());
-    state.index = flow_index(bench_, segment_frame(key, 0, 0x18, {}));
+    state.index = context_index(bench_, segment_frame(key, 0, 0x18, {}));
     return state;
   }
 
@@ -841,7 +778,7 @@ class RandomRun {
       options.max_length = chance(rng_, 10) ? 9216 : 1600;
       Frame frame = random_frame(rng_, options);
       set_beat_errors(frame, bench_.build().beat_bytes, rng_, 5);
-      if (!uses_l4(frame) || !armed_.count(flow_index(bench_, frame))) return frame;
+      if (!uses_l4(frame) || !armed_.count(context_index(bench_, frame))) return frame;
     }
   }
 
@@ -883,7 +820,7 @@ class RandomRun {
     size_t which = follow_ >= 0 ? static_cast<size_t>(follow_) : rng_() % flows_.size();
     if (follow_ < 0 && chance(rng_, 4)) flows_[which] = new_flow();
     State& state = flows_[which];
-    Flow& flow = state.flow;
+    KeyedFlow& flow = state.flow;
     uint32_t kind = static_cast<uint32_t>(rng_() % 100);
     uint8_t flags = chance(rng_, 50) ? 0x18 : 0x10;
     SegmentOptions options;
@@ -933,7 +870,7 @@ class RandomRun {
     }
 
     // Fail the first read of a context no earlier frame can have cached, on a segment that commits
-    uint32_t index = flow_index(bench_, frame);
+    uint32_t index = context_index(bench_, frame);
     bool commits = !damaged && options.ip_overrun == 0 && !options.first_fragment;
     if (state.fresh && commits && !used_.count(index) && chance(rng_, 20)) {
       bench_.memory().fail_next_read(index);
@@ -971,8 +908,8 @@ void random_run(Bench& bench, int frames, int flows, int swap_every, int sweep_e
   auto wall_start = std::chrono::steady_clock::now();
   thr::RuleSet first_set = random_rule_set(bench.build(), bench.rng());
   thr::RuleSet second_set = random_rule_set(bench.build(), bench.rng());
-  flow_bring_up(bench, image_of(bench, first_set));
-  bench.load_tables(image_of(bench, second_set));
+  flow_bring_up(bench, build_image(bench, first_set));
+  bench.load_tables(build_image(bench, second_set));
   std::vector<std::vector<uint8_t>> strings;
   for (const thr::RuleSet* set : {&first_set, &second_set}) {
     for (const thr::StringSpec& string : set->strings) strings.push_back(string.bytes);

@@ -57,10 +57,6 @@ struct Writer {
   }
 };
 
-uint32_t pick(std::mt19937_64& rng, uint32_t low, uint32_t high) {
-  return low + static_cast<uint32_t>(rng() % (high - low + 1));
-}
-
 int frame_length(std::mt19937_64& rng, const FrameOptions& options) {
   int low = options.min_length;
   int high = options.max_length;
@@ -77,6 +73,10 @@ int frame_length(std::mt19937_64& rng, const FrameOptions& options) {
 }
 
 }  // namespace
+
+uint32_t pick(std::mt19937_64& rng, uint32_t low, uint32_t high) {
+  return low + static_cast<uint32_t>(rng() % (high - low + 1));
+}
 
 Frame random_frame(std::mt19937_64& rng, const FrameOptions& options) {
   int total_weight = 0;

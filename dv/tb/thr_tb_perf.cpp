@@ -15,10 +15,6 @@ namespace {
 constexpr uint64_t kContextBase = 0x0000006c00000000ull;
 constexpr uint8_t kFlowNet = 16;
 
-thr::TableImage perf_image(Bench& bench, const thr::RuleSet& set) {
-  return build_with_seed(bench, set, bench.table_seed).image;
-}
-
 // Full tables drawn from a fixed seed, so that every test of a run loads nearly the same image.
 // The short strings are the last ones the set draws, and the one-byte variant swaps only them.
 thr::RuleSet full_set(Bench& bench, bool one_byte_short) {
@@ -69,7 +65,7 @@ void full_rate_runs(Bench& bench, bool one_byte_short) {
   TestClock timer;
   const thr::Build& build = bench.build();
   const thr::RuleSet set = full_set(bench, one_byte_short);
-  bring_up(bench, perf_image(bench, set), kContextBase, true);
+  full_rate_bring_up(bench, build_image(bench, set), kContextBase, true);
   const size_t flow_count = static_cast<size_t>(build.cache_entries);
   std::vector<Flow> flows = make_flows(bench, flow_count, kFlowNet);
 
@@ -152,7 +148,7 @@ void full_rate_runs(Bench& bench, bool one_byte_short) {
 void context_miss_runs(Bench& bench) {
   TestClock timer;
   const thr::Build& build = bench.build();
-  bring_up(bench, perf_image(bench, full_set(bench, false)), kContextBase, true);
+  full_rate_bring_up(bench, build_image(bench, full_set(bench, false)), kContextBase, true);
   bench.memory().config().read_latency = 100;
   const size_t flow_count = 2 * static_cast<size_t>(build.cache_entries);
   std::vector<Flow> flows = make_flows(bench, flow_count, kFlowNet);
@@ -349,7 +345,7 @@ void all_hits(Bench& bench, HitGroups shape, int frames) {
   thr::RuleSet set = all_hits_set(bench, fill, shape);
   thr::BuiltTables built = build_with_seed(bench, set, bench.table_seed);
   if (shape == HitGroups::kNested) check_hit_buckets(bench, set, built, fill);
-  bring_up(bench, built.image, kContextBase, true);
+  full_rate_bring_up(bench, built.image, kContextBase, true);
   std::vector<Flow> flows = make_flows(bench, 4, kFlowNet);
 
   // Every Bloom-class string of the fill byte has one event in every packet
@@ -422,7 +418,7 @@ void all_hits(Bench& bench, HitGroups shape, int frames) {
 // Bloom candidates per offset and class on random payload with full tables
 void bloom_rate(Bench& bench) {
   TestClock timer;
-  bring_up(bench, perf_image(bench, full_set(bench, false)), kContextBase, false);
+  full_rate_bring_up(bench, build_image(bench, full_set(bench, false)), kContextBase, false);
   std::array<uint64_t, 3> before = candidate_counts(bench);
 
   // Send at least a million offsets per class, every complete window of a payload being one

@@ -21,10 +21,6 @@ constexpr int kMinLength[3] = {4, 8, 16};
 // Context layout
 constexpr int kTailLengthByte = 56;
 
-uint32_t uniform(Bench& bench, uint32_t low, uint32_t high) {
-  return low + static_cast<uint32_t>(bench.draw() % (high - low + 1));
-}
-
 // Bytes of an endless repetition of unit, from phase on
 std::vector<uint8_t> cyclic(const std::vector<uint8_t>& unit, size_t phase, size_t count) {
   std::vector<uint8_t> bytes(count);
@@ -32,7 +28,9 @@ std::vector<uint8_t> cyclic(const std::vector<uint8_t>& unit, size_t phase, size
   return bytes;
 }
 
-void review_bring_up(Bench& bench, const thr::TableImage& image) { bring_up(bench, image, kContextBase, true); }
+void review_bring_up(Bench& bench, const thr::TableImage& image) {
+  full_rate_bring_up(bench, image, kContextBase, true);
+}
 
 // Same-cycle duplicates
 
@@ -82,14 +80,14 @@ std::vector<RepeatedString> repeated_strings(Bench& bench) {
   std::set<std::vector<uint8_t>> seen;
   for (int cls = 0; cls < 3; ++cls) {
     for (int count = 0; count < 2;) {
-      uint32_t length = uniform(bench, kMinLength[cls], kMaxLength[cls]);
-      uint32_t choice = uniform(bench, 0, 3);
-      uint32_t period = choice < 2 ? uniform(bench, 1, 4) : choice == 2 ? uniform(bench, 1, length) : length;
+      uint32_t length = pick(bench.rng(), kMinLength[cls], kMaxLength[cls]);
+      uint32_t choice = pick(bench.rng(), 0, 3);
+      uint32_t period = choice < 2 ? pick(bench.rng(), 1, 4) : choice == 2 ? pick(bench.rng(), 1, length) : length;
       RepeatedString string;
       string.unit = random_bytes(bench, period);
       string.spec.bytes = cyclic(string.unit, 0, length);
-      string.spec.lo = uniform(bench, 0, 60);
-      string.spec.hi = uniform(bench, 0, 9) < 7 ? kNoLimit : string.spec.lo + uniform(bench, 8, 150);
+      string.spec.lo = pick(bench.rng(), 0, 60);
+      string.spec.hi = pick(bench.rng(), 0, 9) < 7 ? kNoLimit : string.spec.lo + pick(bench.rng(), 8, 150);
       if (!seen.insert(string.spec.bytes).second) continue;
       strings.push_back(string);
       ++count;
@@ -102,8 +100,8 @@ std::vector<RepeatedString> repeated_strings(Bench& bench) {
 SlotWindow window_above(Bench& bench, const std::vector<RepeatedString>& strings, size_t string) {
   uint32_t period = static_cast<uint32_t>(strings[string].unit.size());
   SlotWindow window{string, 0, kNoLimit};
-  window.lo = strings[string].spec.lo + uniform(bench, 1, 2 * period + 8);
-  if (uniform(bench, 0, 9) < 7) window.hi = window.lo + uniform(bench, 0, 2 * period + 4);
+  window.lo = strings[string].spec.lo + pick(bench.rng(), 1, 2 * period + 8);
+  if (pick(bench.rng(), 0, 9) < 7) window.hi = window.lo + pick(bench.rng(), 0, 2 * period + 4);
   return window;
 }
 
@@ -116,7 +114,7 @@ thr::RuleSet duplicates_rule_set(Bench& bench, const std::vector<RepeatedString>
   auto rule_id = [&]() {
     uint32_t id;
     do {
-      id = uniform(bench, 0, bench.build().rules - 1);
+      id = pick(bench.rng(), 0, bench.build().rules - 1);
     } while (!ids.insert(id).second);
     return id;
   };
@@ -145,11 +143,11 @@ thr::RuleSet duplicates_rule_set(Bench& bench, const std::vector<RepeatedString>
 
 // Payload of one to three runs of the batch's units, each from a random phase
 std::vector<uint8_t> repeated_payload(Bench& bench, const std::vector<RepeatedString>& strings) {
-  std::vector<uint8_t> payload = random_bytes(bench, uniform(bench, 0, 3) == 0 ? uniform(bench, 1, 10) : 0);
-  uint32_t runs = uniform(bench, 1, 3);
+  std::vector<uint8_t> payload = random_bytes(bench, pick(bench.rng(), 0, 3) == 0 ? pick(bench.rng(), 1, 10) : 0);
+  uint32_t runs = pick(bench.rng(), 1, 3);
   for (uint32_t run = 0; run < runs; ++run) {
     const std::vector<uint8_t>& unit = strings[bench.draw() % strings.size()].unit;
-    std::vector<uint8_t> bytes = cyclic(unit, bench.draw() % unit.size(), uniform(bench, 16, 260));
+    std::vector<uint8_t> bytes = cyclic(unit, bench.draw() % unit.size(), pick(bench.rng(), 16, 260));
     payload.insert(payload.end(), bytes.begin(), bytes.end());
   }
   return payload;
@@ -197,7 +195,7 @@ void same_cycle_duplicates(Bench& bench) {
   directed.strings.push_back({string, 0, kNoLimit});
   directed.rules.push_back(thr::RuleSpec{rule, 0, {{0, 8, 100}}});
   directed.classes.push_back(thr::ClassSpec{});
-  review_bring_up(bench, build_with_seed(bench, directed, bench.table_seed).image);
+  review_bring_up(bench, build_image(bench, directed));
   std::vector<Flow> flows = make_flows(bench, 6, kFlowNet);
 
   // Send the directed frames, fresh flows without a tail first
@@ -232,7 +230,7 @@ void same_cycle_duplicates(Bench& bench) {
     std::vector<RepeatedString> strings = repeated_strings(bench);
     std::vector<SlotWindow> windows;
     thr::RuleSet set = duplicates_rule_set(bench, strings, windows);
-    bench.load_tables(build_with_seed(bench, set, bench.table_seed).image);
+    bench.load_tables(build_image(bench, set));
     bench.swap();
     int errors = bench.errors();
     uint64_t first_packet = bench.ingress_packets();
@@ -296,10 +294,10 @@ thr::RuleSet distinct_groups_set(Bench& bench, const std::vector<uint8_t>& block
   // Only class 0 is valid, so about one rule in HDR_CLASSES can fire and the match stream stays
   // below one record per cycle, as the throughput targets assume
   for (int id = 0; id < build.rules; ++id) {
-    thr::RuleSpec rule{static_cast<uint32_t>(id), uniform(bench, 0, build.header_classes - 1), {}};
-    uint32_t count = uniform(bench, 1, 4);
+    thr::RuleSpec rule{static_cast<uint32_t>(id), pick(bench.rng(), 0, build.header_classes - 1), {}};
+    uint32_t count = pick(bench.rng(), 1, 4);
     std::set<uint32_t> chosen;
-    while (chosen.size() < count) chosen.insert(uniform(bench, 0, static_cast<uint32_t>(set.strings.size()) - 1));
+    while (chosen.size() < count) chosen.insert(pick(bench.rng(), 0, static_cast<uint32_t>(set.strings.size()) - 1));
     for (uint32_t index : chosen) rule.slots.push_back({index, 0, kNoLimit});
     std::shuffle(rule.slots.begin(), rule.slots.end(), bench.rng());
     set.rules.push_back(rule);
@@ -471,7 +469,7 @@ uint32_t stamp_of(const std::array<uint8_t, 128>& image) {
 void pure_acks_after_swap(Bench& bench) {
   const thr::Build& build = bench.build();
   const uint8_t fill = static_cast<uint8_t>(bench.draw());
-  thr::TableImage image = build_with_seed(bench, fill_set(fill), bench.table_seed).image;
+  thr::TableImage image = build_image(bench, fill_set(fill));
   review_bring_up(bench, image);
   std::vector<Flow> flows = make_flows(bench, static_cast<size_t>(build.cache_entries), kFlowNet);
 
@@ -559,17 +557,6 @@ void pure_acks_after_swap(Bench& bench) {
 
 // FIN without payload between a swap and the next segment
 
-// Rule set of one rule per string, with rule IDs from first_rule
-thr::RuleSet single_string_rules(const std::vector<std::vector<uint8_t>>& strings, uint32_t first_rule) {
-  thr::RuleSet set;
-  for (size_t i = 0; i < strings.size(); ++i) {
-    set.strings.push_back({strings[i], 0, kNoLimit});
-    set.rules.push_back(thr::RuleSpec{first_rule + static_cast<uint32_t>(i), 0, {{static_cast<uint32_t>(i)}}});
-  }
-  set.classes.push_back(thr::ClassSpec{});
-  return set;
-}
-
 void fin_after_swap(Bench& bench) {
   TestClock timer;
   const size_t lengths[3] = {7, 15, 64};
@@ -582,8 +569,8 @@ void fin_after_swap(Bench& bench) {
   // Odd generations hold the fillers only and even ones the strings too, so every swap flips them
   std::vector<std::vector<uint8_t>> both = fillers;
   both.insert(both.end(), strings.begin(), strings.end());
-  review_bring_up(bench, build_with_seed(bench, single_string_rules(fillers, 600), bench.table_seed).image);
-  bench.load_tables(build_with_seed(bench, single_string_rules(both, 600), bench.table_seed).image);
+  review_bring_up(bench, build_image(bench, string_rule_set(fillers, 600)));
+  bench.load_tables(build_image(bench, string_rule_set(both, 600)));
   std::vector<Flow> flows = make_flows(bench, 3, kFlowNet);
   for (Flow& flow : flows) bench.send(flow.segment(random_bytes(bench, 100)));
   drain_reporting(bench);
@@ -661,7 +648,7 @@ void evict_all(Bench& bench, uint8_t net, const std::set<uint32_t>& kept) {
 void context_error_writes(Bench& bench) {
   TestClock timer;
   const std::vector<uint8_t> string = random_bytes(bench, 12);
-  review_bring_up(bench, build_with_seed(bench, single_string_rules({string}, 620), bench.table_seed).image);
+  review_bring_up(bench, build_image(bench, string_rule_set({string}, 620)));
   std::vector<Flow> flows = make_flows(bench, 8, kFlowNet);
   std::set<uint32_t> indexes;
   for (const Flow& flow : flows) indexes.insert(flow.index);

@@ -10,6 +10,7 @@
 
 #include "Vthr_top.h"
 #include "thr_tb.h"
+#include "thr_tb_traffic.h"
 
 namespace thr_tb {
 
@@ -158,38 +159,10 @@ thr::RuleSet quiet_rule_set(std::mt19937_64& rng) {
   return set;
 }
 
-// Every image of a run draws the same seeds, so that reloads rewrite only what differs
-thr::TableImage build_image(Bench& bench, const thr::RuleSet& set) {
-  std::mt19937_64 rng(bench.table_seed);
-  thr::BuiltTables built = thr::build_tables(bench.build(), set, rng);
-  if (!built.ok) throw TestFailure("table builder refused the rule set: " + built.error);
-  return built.image;
-}
-
-// Reset, context region, tables, swap and control
+// Bring-up in this file's context region. The call is qualified, because this function hides
+// the shared bring_up inside the unnamed namespace.
 void bring_up(Bench& bench, const thr::TableImage& image, bool inspect, bool flow) {
-  bench.reset();
-  bench.reg_write(THR_REG_CTX_BASE_LO, static_cast<uint32_t>(kContextBase));
-  bench.reg_write(THR_REG_CTX_BASE_HI, static_cast<uint32_t>(kContextBase >> 32));
-  bench.memory().set_region(kContextBase);
-  bench.load_tables(image);
-  bench.swap();
-  bench.set_ctrl(inspect, flow);
-  bench.note("tables loaded, generation " + std::to_string(bench.model().gen_number()));
-}
-
-void drain_with_progress(Bench& bench) {
-  uint64_t start = bench.cycle();
-  uint64_t next_report = start + 200000;
-  while (bench.outstanding()) {
-    bench.tick();
-    if (bench.cycle() >= next_report) {
-      bench.note(std::to_string(bench.egress_packets) + " of " +
-                 std::to_string(bench.ingress_packets()) + " packets out");
-      next_report += 200000;
-    }
-  }
-  bench.drain();
+  thr_tb::bring_up(bench, image, kContextBase, inspect, flow);
 }
 
 std::vector<std::string> list_cases(const std::string& suffix) {
@@ -857,25 +830,6 @@ void test_generation(Bench& bench) {
   bench.check(bench.reg_read(THR_REG_GEN_NUMBER) == 3, "GEN_NUMBER not 3 after the third swap");
 }
 
-// Rule set of one rule per string, with rule IDs from first_rule
-thr::RuleSet string_rule_set(const std::vector<std::vector<uint8_t>>& strings, uint32_t first_rule) {
-  thr::RuleSet set;
-  for (size_t i = 0; i < strings.size(); ++i) {
-    thr::StringSpec string;
-    string.bytes = strings[i];
-    set.strings.push_back(string);
-    set.rules.push_back(thr::RuleSpec{first_rule + static_cast<uint32_t>(i), 0, {{static_cast<uint32_t>(i)}}});
-  }
-  set.classes.push_back(thr::ClassSpec{});
-  return set;
-}
-
-std::vector<uint8_t> random_bytes(Bench& bench, size_t count) {
-  std::vector<uint8_t> bytes(count);
-  for (auto& byte : bytes) byte = static_cast<uint8_t>(bench.draw());
-  return bytes;
-}
-
 // Strings of every class length range, drawn at random
 std::vector<std::vector<uint8_t>> draw_strings(Bench& bench) {
   std::vector<std::vector<uint8_t>> strings;
@@ -974,7 +928,7 @@ void test_swap_traffic(Bench& bench) {
     while (bench.ingress_packets() < at_swap + 15 && !bench.ingress_idle()) bench.tick();
     check_refusals_while_pending(bench);
     bench.egress_ready = Readiness{70, 1, 50};
-    drain_with_progress(bench);
+    drain_reporting(bench);
     bench.wait_not_pending();
     bench.note(std::to_string(at_swap - start) + " packets before the swap, " +
                std::to_string(bench.ingress_packets() - at_swap) + " after, " + std::to_string(bench.totals().rules) +
@@ -990,7 +944,7 @@ void test_swap_traffic(Bench& bench) {
   bench.reg_write(THR_REG_GEN_CTRL, THR_PUT(THR_GEN_CTRL_SWAP, 1));
   bench.wait_not_pending();
   for (int i = 0; i < 20; ++i) bench.send(traffic.next(both));
-  drain_with_progress(bench);
+  drain_reporting(bench);
   bench.check(bench.totals().rules > 0, "no rule fired in the model, so the generations were not told apart");
 }
 
@@ -1048,7 +1002,7 @@ void test_swap_straddle(Bench& bench) {
     p2.insert(p2.end(), rest.begin(), rest.end());
     bench.send(traffic.segment(flow, p1));
     bench.send(traffic.segment(flow, p2));
-    drain_with_progress(bench);
+    drain_reporting(bench);
     bench.wait_not_pending();
     fired = bench.totals().rules;
     ++index;
@@ -1060,7 +1014,7 @@ void test_swap_straddle(Bench& bench) {
 void run_case_traffic(Bench& bench, const std::vector<Frame>& frames, bool flow) {
   bench.set_ctrl(true, flow);
   for (const Frame& frame : frames) bench.send(frame);
-  drain_with_progress(bench);
+  drain_reporting(bench);
 }
 
 void test_parser_cases(Bench& bench) {
@@ -1104,7 +1058,7 @@ void random_traffic(Bench& bench, const thr::TableImage& image, int frames, bool
     bench.send(frame);
   }
   bench.note(std::to_string(frames) + " frames, " + std::to_string(bytes) + " bytes queued");
-  drain_with_progress(bench);
+  drain_reporting(bench);
   bench.note(std::to_string(bench.totals().rules) + " rules fired in " + std::to_string(bench.totals().packets) +
              " packets");
 }
@@ -1132,7 +1086,7 @@ void test_reset_mid_traffic(Bench& bench) {
 
   // Warm half of the flows so that their segments hit
   for (size_t flow = 0; flow < 8; ++flow) bench.send(traffic.segment(flow, random_bytes(bench, 80)));
-  drain_with_progress(bench);
+  drain_reporting(bench);
 
   // Candidates queued behind a held match stream, then context reads outstanding
   bench.note("traffic before reset");
@@ -1204,59 +1158,36 @@ void test_reset_mid_traffic(Bench& bench) {
   bench.match_ready.percent = 70;
   bench.ingress_gap_percent = 10;
   for (int i = 0; i < 60; ++i) bench.send(traffic.next(strings));
-  drain_with_progress(bench);
+  drain_reporting(bench);
   bench.check(bench.reset_output_errors == 0, "outputs were high in reset");
   bench.check(bench.totals().rules > 0, "no rule fired after the reset in the model");
 }
 
 // Back-to-back frames of one length with every sink ready
 Frame fixed_frame(Bench& bench, int length, uint32_t seq) {
-  std::vector<uint8_t> payload(length - 54);
-  for (auto& byte : payload) byte = static_cast<uint8_t>(bench.draw());
+  std::vector<uint8_t> payload = random_bytes(bench, length - kHeaderBytes);
   uint16_t port = static_cast<uint16_t>(1024 + bench.draw() % 512);
   return tcp_frame({10, 0, 0, 1}, {10, 0, 0, 2}, port, 80, seq, 0x18, payload);
 }
 
 void full_rate_setup(Bench& bench, bool flow) {
-  bring_up(bench, build_image(bench, quiet_rule_set(bench.rng())), true, flow);
-  bench.egress_ready = Readiness{};
-  bench.match_ready = Readiness{};
-  bench.ingress_gap_percent = 0;
+  full_rate_bring_up(bench, build_image(bench, quiet_rule_set(bench.rng())), kContextBase, flow);
 }
 
 void measure_stalls(Bench& bench, uint64_t warmup, const char* what) {
-  uint64_t stalls_after = 0;
-  uint64_t start = 0;
-  uint64_t beats_at_warmup = 0;
-  bool started = false;
-  uint64_t first_stall = 0;
-  while (!bench.ingress_idle()) {
-    uint64_t stalls = bench.ingress_stalls;
-    uint64_t beats = bench.ingress_beats;
-    bench.tick();
-    if (!started && bench.ingress_beats > beats) {
-      started = true;
-      start = bench.cycle();
-    }
-    if (started && bench.cycle() - start == warmup) beats_at_warmup = bench.ingress_beats;
-    if (started && bench.cycle() - start > warmup && bench.ingress_stalls > stalls) {
-      if (stalls_after == 0) first_stall = bench.cycle();
-      ++stalls_after;
-    }
-  }
-  uint64_t total = started ? bench.cycle() - start : 0;
-  uint64_t cycles = total > warmup ? total - warmup : 0;
-  uint64_t beats = cycles ? bench.ingress_beats - beats_at_warmup : 0;
+  RunFigures figures = run_ingress(bench, warmup);
+  uint64_t cycles = figures.cycles;
+  uint64_t beats = cycles ? figures.beats : 0;
   char text[200];
   std::snprintf(text, sizeof text, "%s: %llu beats in %llu cycles after warm-up, %.3f beats per cycle, %llu stall cycles",
                 what, static_cast<unsigned long long>(beats), static_cast<unsigned long long>(cycles),
-                cycles ? static_cast<double>(beats) / cycles : 0.0, static_cast<unsigned long long>(stalls_after));
+                cycles ? static_cast<double>(beats) / cycles : 0.0, static_cast<unsigned long long>(figures.stalls));
   bench.note(text);
-  bench.expect(stalls_after == 0, Target::kStalls,
-               std::string(what) + ": ingress stalled " + std::to_string(stalls_after) +
-                   " cycles after warm-up, first at cycle " + std::to_string(first_stall));
+  bench.expect(figures.stalls == 0, Target::kStalls,
+               std::string(what) + ": ingress stalled " + std::to_string(figures.stalls) +
+                   " cycles after warm-up, first at cycle " + std::to_string(figures.first_stall));
   bench.check(cycles > 0 && beats > 0, std::string(what) + ": no beats measured after warm-up");
-  drain_with_progress(bench);
+  drain_reporting(bench);
 }
 
 void test_throughput_64(Bench& bench) {
@@ -1276,25 +1207,19 @@ void test_latency_64(Bench& bench) {
   full_rate_setup(bench, true);
 
   // Warm the flow so that the measured frame hits the cache
-  std::vector<uint8_t> payload(10);
-  for (auto& byte : payload) byte = static_cast<uint8_t>(bench.draw());
+  std::vector<uint8_t> payload = random_bytes(bench, 10);
   Frame warm = tcp_frame({10, 1, 2, 3}, {10, 4, 5, 6}, 4000, 80, 7000, 0x18, payload, 64);
   bench.send(warm);
   bench.drain();
   bench.run(200);
-  auto candidates = [&] {
-    uint64_t total = 0;
-    for (uint32_t cls = 0; cls < THR_BLOOM_CLASSES; ++cls) total += bench.read_counter(THR_CNT_CANDIDATES(cls));
-    return total;
-  };
   uint64_t hits = bench.read_counter(THR_CNT_CACHE_HITS);
-  uint64_t candidates_before = candidates();
+  uint64_t candidates_before = candidate_total(bench);
   Frame measured = tcp_frame({10, 1, 2, 3}, {10, 4, 5, 6}, 4000, 80, 7010, 0x18, payload, 64);
   bench.send(measured);
   bench.drain();
   uint64_t latency = bench.last_egress_cycle - bench.last_egress_first_cycle;
   bench.check(bench.read_counter(THR_CNT_CACHE_HITS) == hits + 1, "measured frame did not hit the cache");
-  bench.check(candidates() == candidates_before, "measured frame raised a Bloom candidate");
+  bench.check(candidate_total(bench) == candidates_before, "measured frame raised a Bloom candidate");
   bench.note("64-byte frame, first ingress beat to last egress beat: " + std::to_string(latency) + " cycles");
   bench.expect(latency <= 48, Target::kLatency, "latency " + std::to_string(latency) + " cycles, target 48");
 }
@@ -1360,7 +1285,7 @@ void test_verdict_fifo_full(Bench& bench) {
 
   // Release egress and compare everything
   bench.egress_ready = Readiness{};
-  drain_with_progress(bench);
+  drain_reporting(bench);
   bench.check(bench.totals().packets == frames, "only " + std::to_string(bench.totals().packets) + " of " +
                                                     std::to_string(frames) + " frames left egress");
 }
@@ -1381,7 +1306,7 @@ void test_rules_basic(Bench& bench) {
     bench.egress_ready.percent = 80;
     bench.match_ready.percent = 70;
     for (const Frame& frame : case_frames(bench, stem + ".pcap")) bench.send(frame);
-    drain_with_progress(bench);
+    drain_reporting(bench);
     check_context_image(bench);
     bench.note(std::to_string(bench.totals().rules) + " rules fired in " + std::to_string(bench.totals().packets) +
                " packets");

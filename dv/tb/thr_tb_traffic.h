@@ -55,25 +55,32 @@ class TestClock {
   std::clock_t cpu_start_;
 };
 
-inline std::vector<uint8_t> random_bytes(Bench& bench, size_t count) {
+inline std::vector<uint8_t> random_bytes(std::mt19937_64& rng, size_t count) {
   std::vector<uint8_t> bytes(count);
-  for (auto& byte : bytes) byte = static_cast<uint8_t>(bench.draw());
+  for (auto& byte : bytes) byte = static_cast<uint8_t>(rng());
   return bytes;
 }
 
-// Reset, context region, tables, swap and control, with every sink ready
-inline void bring_up(Bench& bench, const thr::TableImage& image, uint64_t context_base, bool flow) {
+inline std::vector<uint8_t> random_bytes(Bench& bench, size_t count) { return random_bytes(bench.rng(), count); }
+
+// Reset, context region, tables, swap and control
+inline void bring_up(Bench& bench, const thr::TableImage& image, uint64_t context_base, bool inspect, bool flow) {
   bench.reset();
   bench.reg_write(THR_REG_CTX_BASE_LO, static_cast<uint32_t>(context_base));
   bench.reg_write(THR_REG_CTX_BASE_HI, static_cast<uint32_t>(context_base >> 32));
   bench.memory().set_region(context_base);
   bench.load_tables(image);
   bench.swap();
-  bench.set_ctrl(true, flow);
+  bench.set_ctrl(inspect, flow);
+  bench.note("tables loaded, generation " + std::to_string(bench.model().gen_number()));
+}
+
+// Inspecting bring-up with every sink ready and no ingress gaps
+inline void full_rate_bring_up(Bench& bench, const thr::TableImage& image, uint64_t context_base, bool flow) {
+  bring_up(bench, image, context_base, true, flow);
   bench.egress_ready = Readiness{};
   bench.match_ready = Readiness{};
   bench.ingress_gap_percent = 0;
-  bench.note("tables loaded, generation " + std::to_string(bench.model().gen_number()));
 }
 
 inline thr::BuiltTables build_with_seed(Bench& bench, const thr::RuleSet& set, uint64_t seed) {
@@ -81,6 +88,24 @@ inline thr::BuiltTables build_with_seed(Bench& bench, const thr::RuleSet& set, u
   thr::BuiltTables built = thr::build_tables(bench.build(), set, rng);
   if (!built.ok) throw TestFailure("table builder refused the rule set: " + built.error);
   return built;
+}
+
+// Every image of a run draws the same seeds, so that reloads rewrite only what differs
+inline thr::TableImage build_image(Bench& bench, const thr::RuleSet& set) {
+  return build_with_seed(bench, set, bench.table_seed).image;
+}
+
+// Rule set of one rule per string, with rule IDs from first_rule
+inline thr::RuleSet string_rule_set(const std::vector<std::vector<uint8_t>>& strings, uint32_t first_rule) {
+  thr::RuleSet set;
+  for (size_t i = 0; i < strings.size(); ++i) {
+    thr::StringSpec string;
+    string.bytes = strings[i];
+    set.strings.push_back(string);
+    set.rules.push_back(thr::RuleSpec{first_rule + static_cast<uint32_t>(i), 0, {{static_cast<uint32_t>(i)}}});
+  }
+  set.classes.push_back(thr::ClassSpec{});
+  return set;
 }
 
 inline void drain_reporting(Bench& bench) {
