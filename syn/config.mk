@@ -46,6 +46,13 @@ export CORE_UTILIZATION ?= $(or $(THR_UTILIZATION_$(THR_UNIT)),40)
 export PLACE_DENSITY ?= 0.60
 export SKIP_LAST_GASP = 1
 
+# Hold repair after global routing
+# The RAM macros take 50 ps of hold. On the small egress, paths into them that the
+# repair on global-route parasitics had cleared came out of detailed routing at -22 ps
+# at the fast corner, so units with macros repair hold to a 30 ps margin. The control
+# units have no macros.
+export HOLD_SLACK_MARGIN = $(if $(filter control,$(THR_UNIT)),0,30)
+
 # Clock tree
 # The stock post-CTS repair is skipped and run by syn/pnr_cts.tcl instead,
 # after it has moved each port's delays onto the clock pins of its sinks.
