@@ -586,17 +586,67 @@ fix.
        ideal edge and are counted. The reset is synchronous and is timed like any
        other input.
      - ``make pnr`` (count of ports without sinks). The combinational in-to-out paths
-       are counted but not listed.
+       are listed in ``port_paths.txt`` of each run (P7).
    * - P6. Each side of a port may use 1,653 ps inside its unit, so two abutted units
        can use 3,306 ps against a 2,353 ps period unless one side registers the port.
      - Budget incoherent at integration
-     - None yet. The SDC's budgets assume that the neighbouring units register their
-       ports, and nothing checks that every output of a unit is driven from a flop.
-     - Not covered.
+     - Listed, not yet fixed. ``syn/macro_inputs.py --ports`` names each output with
+       logic after its last flop, buffers and inverters included, and ``make pnr``
+       writes the list of every run. Read against the wiring of ``rtl/thr_top.sv``,
+       each listed output that feeds another unit meets logic before the first flop on
+       that side too. The one unit input written straight into a RAM, the verifier's
+       ``i_cand``, comes from the matcher's registered ``o_cand``.
+
+       The parser drives ``o_header`` with its two valids into the classifier and the
+       flow context manager, ``o_end`` and ``o_end_valid`` into the flow context
+       manager, ``o_frame_valid`` into egress and ``o_payload_valid`` into the payload
+       queue. Its ``o_pkt_start_valid`` and ``o_pkt_start_bank`` reach control from
+       ``i_s_axis_tvalid`` and from control's own ``o_gen``.
+
+       The flow context manager drives ``o_header_ready`` and ``o_end_ready`` into the
+       parser, ``o_desc``, ``o_desc_valid``, ``o_tail_read_ready``,
+       ``o_tail_rsp_valid`` and ``o_tail_write_ready`` into the matcher, and both AXI
+       error flags into control. In the large build its ``o_tail_rsp`` leaves through
+       the read mux of its RAM tiles as well.
+
+       The rule correlator drives ``o_verdict`` and ``o_verdict_valid`` into egress,
+       whose ``o_credit_return`` carries ``i_verdict_valid`` on into the parser, so
+       that path crosses three blocks. Its ``o_verified_ready`` takes the verifier's
+       ``o_verified_valid`` back into the verifier. It also drives ``o_class_ready``
+       into the classifier, ``o_short_ready`` into the matcher, and ``o_table_ack``
+       and ``o_table_rdata`` into control through the OR of the table answers in
+       ``thr_top``.
+
+       Egress drives ``o_frame_ready`` and ``o_credit_return`` into the parser,
+       ``o_verdict_ready`` into the correlator, and ``o_pkt_leave_valid`` and
+       ``o_leave_bytes``, both from ``i_m_axis_tready``, into control. Control drives
+       ``o_table_req_valid`` into the four table owners. The verifier drives
+       ``o_cand_ready`` into the matcher. A buffer alone follows the register on
+       ``o_leave_verdict[60]``, ``o_gen[32]`` and ``o_table_req[601:600]``.
+
+       The flow's synthesis stops on the classifier and the matcher, so their side is
+       read from the RTL. The classifier gates ``o_header_ready``, ``o_class_valid``,
+       ``o_table_ack`` and ``o_table_rdata`` with the reset and reads ``o_class_vec``
+       through its FIFO. The matcher decodes ``o_desc_ready``, ``o_payload_ready`` and
+       its tail read and tail write requests from queue state and ORs three table
+       answers. The payload queue in ``thr_top`` adds logic of its own between the
+       parser and the matcher.
+     - ``syn/macro_inputs.py --ports`` on the netlists of the flow's synthesis,
+       compared with ``rtl/thr_top.sv`` by hand. No run fails on these paths, and the
+       SDC budgets still assume registered ports.
    * - P7. Integration needs the latency window at each corner, the port delays, the
        combinational in-to-out paths and the reset timing.
      - Incomplete hand-off
      - The README states the latency range of the port sinks as the budget. The port
-       delays are those of ``syn/thr_top.sdc``. The list of combinational in-to-out
-       paths is not produced.
-     - Partly covered, by the ``make pnr`` summary.
+       delays are those of ``syn/thr_top.sdc``. ``make pnr`` writes the in-to-out
+       paths and the outputs not driven by a flop to ``port_paths.txt`` of each run
+       and prints both counts. The lists are taken from the netlist before placement,
+       so they leave out the port buffers and any restructuring of the layout flow.
+       The interface specification, section Combinational port paths, gives them for
+       the units whose synthesis finishes in the flow. Most in-to-out paths start at
+       ``i_rst_n``, and the reset timing is handed over only as the 700 ps input budget
+       of the SDC.
+     - Partly covered, by ``syn/macro_inputs.py --ports`` on the netlists of the flow's
+       synthesis. No ``make pnr`` run has written ``port_paths.txt`` yet. The classifier
+       and the matcher stop in the flow's synthesis on its memory limit and have no
+       list.

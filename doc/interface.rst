@@ -1304,3 +1304,177 @@ the end marker of the confirmed events within 14 cycles.
      - Packet buffer and egress
 
 The descriptor path sets the pace, and the payload waits for it in the payload queue.
+
+Combinational port paths
+^^^^^^^^^^^^^^^^^^^^^^^^
+
+Each unit is laid out as a block of its own, and ``syn/thr_top.sdc`` gives each side of
+a unit port 700 ps of the 2,353 ps period on the assumption that the unit on the other
+side registers the port. The tables below show where that assumption does not hold. An
+in-to-out path is an output that an input port reaches through combinational cells
+only. An output is counted as not driven by a flop when any cell lies between its last
+flop or RAM macro output pin and the port. Buffers and inverters count as logic, and
+outputs whose only logic is a buffer or an inverter are named apart. Outputs tied to a
+constant are counted on their own and are not in either count.
+
+The figures come from the netlist of the stock flow's synthesis (``1_2_yosys.v`` of
+``make pnr``'s first step), read with ``syn/macro_inputs.py --ports``. ``make pnr``
+writes the same list to ``port_paths.txt`` in each run folder. The flow adds a buffer at
+every port during placement, so after layout at least that buffer lies between every
+port and its flop.
+
+The classifier and the matcher have no list. The flow's synthesis stops on both before
+mapping, because Yosys infers arrays of flops in them as memories above the flow's
+limit of 4,096 bits (``SYNTH_MEMORY_MAX_BITS``). The largest is 6,656 bits in the small
+classifier, 30,720 bits in the large classifier and 8,064 bits in the small matcher. A
+``make pnr`` run of either unit will stop at the same point.
+
+.. list-table:: Small build
+   :header-rows: 1
+
+   * - Unit
+     - In-to-out outputs (bits)
+     - Input-output port pairs
+     - Outputs not driven by a flop (bits)
+     - Constant outputs (bits)
+   * - Parser
+     - 8 (8)
+     - 8
+     - 10 (435)
+     - 0
+   * - Flow context manager
+     - 12 (12)
+     - 14
+     - 14 (80)
+     - 8 (63)
+   * - Verifier
+     - 0
+     - 0
+     - 1 (1)
+     - 1 (45)
+   * - Rule correlator
+     - 2 (2)
+     - 2
+     - 9 (226)
+     - 4 (453)
+   * - Egress
+     - 6 (10)
+     - 9
+     - 8 (75)
+     - 0
+   * - Control
+     - 6 (6)
+     - 6
+     - 8 (9)
+     - 3 (9)
+
+.. list-table:: Large build
+   :header-rows: 1
+
+   * - Unit
+     - In-to-out outputs (bits)
+     - Input-output port pairs
+     - Outputs not driven by a flop (bits)
+     - Constant outputs (bits)
+   * - Parser
+     - 8 (8)
+     - 8
+     - 10 (435)
+     - 0
+   * - Flow context manager
+     - 12 (12)
+     - 14
+     - 15 (682)
+     - 8 (64)
+   * - Egress
+     - 6 (11)
+     - 9
+     - 8 (76)
+     - 0
+   * - Control
+     - 6 (6)
+     - 6
+     - 8 (9)
+     - 3 (9)
+
+The large matcher, verifier and rule correlator have not been run. In the large build
+the flow context manager also drives ``o_tail_rsp[599:0]`` through the read mux of its
+RAM tiles, and its ``o_desc`` is 69 bits wide. Egress has one more bit of
+``o_leave_bytes``. Otherwise the large lists match the small ones given below.
+
+Most in-to-out paths start at ``i_rst_n``, which holds the valid and ready outputs low
+during reset. The table lists every path by signal name.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Outputs
+     - Inputs that reach them
+   * - Parser
+     - ``o_s_axis_tready``, ``o_frame_valid``, ``o_payload_valid``,
+       ``o_class_header_valid``, ``o_flow_header_valid``, ``o_end_valid``
+     - ``i_rst_n``
+   * - Parser
+     - ``o_pkt_start_valid``
+     - ``i_s_axis_tvalid``
+   * - Parser
+     - ``o_pkt_start_bank``
+     - ``i_gen[0]``
+   * - Flow context manager
+     - ``o_header_ready``, ``o_end_ready``, ``o_desc_valid``, ``o_tail_read_ready``,
+       ``o_tail_rsp_valid``, ``o_tail_write_ready``, ``o_m_axi_awvalid``,
+       ``o_m_axi_wvalid``, ``o_m_axi_bready``, ``o_m_axi_arvalid``, ``o_m_axi_rready``
+     - ``i_rst_n``
+   * - Flow context manager
+     - ``o_axi_write_error``
+     - ``i_rst_n``, ``i_m_axi_bvalid``, ``i_m_axi_bresp[1:0]``
+   * - Rule correlator
+     - ``o_verified_ready``
+     - ``i_verified_valid``
+   * - Rule correlator
+     - ``o_match_axis_tvalid``
+     - ``i_rst_n``
+   * - Egress
+     - ``o_frame_ready``, ``o_verdict_ready``, ``o_m_axis_tvalid``
+     - ``i_rst_n``
+   * - Egress
+     - ``o_credit_return``
+     - ``i_rst_n``, ``i_verdict_valid``
+   * - Egress
+     - ``o_pkt_leave_valid``, ``o_leave_bytes``
+     - ``i_rst_n``, ``i_m_axis_tready``
+   * - Control
+     - ``o_s_axil_awready``, ``o_s_axil_wready``, ``o_s_axil_bvalid``,
+       ``o_s_axil_arready``, ``o_s_axil_rvalid``, ``o_table_req_valid``
+     - ``i_rst_n``
+
+Every output of an in-to-out path is also not driven by a flop. The table lists the
+other outputs with logic after their last register.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Logic after the last register
+     - Buffer or inverter only
+   * - Parser
+     - ``o_header[408:0]``, ``o_end[17:0]``
+     - None
+   * - Flow context manager
+     - ``o_desc[66:0]``, ``o_axi_read_error``
+     - None
+   * - Verifier
+     - ``o_cand_ready``
+     - None
+   * - Rule correlator
+     - ``o_class_ready``, ``o_short_ready``, ``o_verdict_valid``, 55 bits of
+       ``o_verdict``, ``o_match_axis_tdata[25:0]``, ``o_table_ack``, 139 bits of
+       ``o_table_rdata``
+     - None
+   * - Egress
+     - None
+     - ``o_leave_verdict[60]``, ``o_m_axis_tuser[64:1]``
+   * - Control
+     - None
+     - ``o_gen[32]``, ``o_table_req[601:600]``

@@ -67,10 +67,22 @@ def run_one(out, build, unit):
     if flow(work, build, unit, ["synth"], work / "synth.log") != 0:
         return {"error": f"synthesis failed, see {work / 'synth.log'}"}
     netlist = work / f"results/asap7/{nickname}/base/1_2_yosys.v"
-    print(f"pnr: {build} {unit} macro inputs", flush=True)
+    print(f"pnr: {build} {unit} macro inputs and port paths", flush=True)
+    paths = work / "port_paths.txt"
     with open(work / "macro_inputs.log", "w") as handle:
         check = subprocess.run([sys.executable, str(Path("syn/macro_inputs.py").resolve()), str(netlist),
-                                "--top", f"thr_{unit}"], stdout=handle, stderr=subprocess.STDOUT)
+                                "--top", f"thr_{unit}", "--ports", str(paths.resolve())],
+                               stdout=handle, stderr=subprocess.STDOUT)
+
+    # Hand the combinational port paths to integration, whatever the macro inputs show
+    text = (work / "macro_inputs.log").read_text()
+    through = re.search(r"^macro_inputs: in-to-out (\d+) outputs \((\d+) bits\)", text, re.M)
+    unregistered = re.search(r"^macro_inputs: not driven by a register (\d+) outputs \((\d+) bits\)", text, re.M)
+    if not through or not unregistered:
+        return {"error": f"port paths missing, see {work / 'macro_inputs.log'}"}
+    print(f"pnr: {build} {unit} in-to-out outputs {through.group(1)} ({through.group(2)} bits), "
+          f"outputs not driven by a register {unregistered.group(1)} ({unregistered.group(2)} bits), "
+          f"listed in {paths}", flush=True)
     if check.returncode != 0:
         return {"error": f"macro inputs fed from input ports, see {work / 'macro_inputs.log'}"}
 

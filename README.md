@@ -243,6 +243,14 @@ can check a netlist of `make synth` in the same way:
 syn/macro_inputs.py build/synth/small/thr_parser/netlist.v
 ```
 
+The same step lists the block's combinational port paths in `port_paths.txt` of the run
+folder and prints two counts (`pnr: ... in-to-out outputs`). The list names each output
+that an input port reaches through combinational cells only, with those inputs, and
+each output with logic between its last flop or RAM macro and the port. You hand it to
+integration with the latency range of the port sinks below. Add `--ports` and a file
+name to the command above to list a netlist of `make synth`. The lists of this release
+are in the interface specification, section Combinational port paths.
+
 After clock tree synthesis, `make pnr` keeps the port budgets of the SDC but measures
 them from the clock tree instead of the ideal edge (`syn/pnr_ports.tcl`, run from
 `syn/pnr_cts.tcl`). Each input is timed from the clock pin of the earliest-clocked
