@@ -468,7 +468,7 @@ Closure findings
 
 The cases below were found during the closure work by the layout runs, the top-level
 test of control writes under traffic and synthesis, not by a review. Findings are
-numbered L1 and L2 (layout), K1 and K2 (control) and T2 (timing).
+numbered L1 to L6 (layout), K1 and K2 (control) and T2 (timing).
 
 .. list-table::
    :header-rows: 1
@@ -498,6 +498,38 @@ numbered L1 and L2 (layout), K1 and K2 (control) and T2 (timing).
      - Unit cannot be laid out
      - None yet, and it is listed in the README. The layout runs represent the flow
        manager by its lookup block (``flow_lookup``), which has no macros.
+     - Not covered. The macro input check of ``make pnr`` stops a run of the whole
+       unit.
+   * - L3. The small egress after detailed routing. Paths from the packet buffer's write
+       pointer into the write address of its RAM, which the hold repair on global-route
+       parasitics had cleared, came out at -22.0 ps at BC, against the RAMs' 50 ps hold.
+     - Hold fails after routing
+     - Units with RAM macros repair hold after global routing to a 30 ps margin
+       (``HOLD_SLACK_MARGIN`` in ``syn/config.mk``). The control units keep none.
+     - Not yet shown. ``make pnr`` of the small egress with the margin had not finished
+       for this release.
+   * - L4. The small verifier store after global routing. The clock tree reaches the 85
+       RAM clock pins through leaf buffers on long wires around the macros, and 2,417
+       RAM write pins fail hold by up to 227.5 ps, which would take over 13,000 hold
+       buffers. A tree with the default buffer distance gives -211.4 ps.
+     - Block cannot be laid out
+     - None yet. The macro clock tree must be built so that the RAM clock pins meet
+       the flops that write them, for example with buffers placed in the macro
+       channels or with the write registers clocked from the RAM's own leaf buffer.
+     - Not covered. ``make pnr`` of the small ``verifier_store`` fails.
+   * - L5. The classifier and the matcher in the flow's synthesis. Yosys infers their
+       arrays of flops as memories above the flow's 4,096-bit limit (6,656 bits in the
+       small classifier, 30,720 in the large one and 8,064 in the small matcher), and
+       synthesis stops before mapping.
+     - Unit cannot be laid out
+     - None yet. Such an array must either map to the RAM wrapper or be kept as flops
+       with a synthesis attribute, without raising the limit.
+     - Not covered. ``make pnr`` of either unit stops in synthesis.
+   * - L6. The whole rule correlator. Its short-event input (``i_short`` and
+       ``i_short_valid``) reaches 208 RAM input pins in the small build.
+     - Unit cannot be laid out
+     - None yet. The correlator is represented by its rule group
+       (``correlator_rules_block``), whose macro inputs are clean.
      - Not covered. The macro input check of ``make pnr`` stops a run of the whole
        unit.
    * - K1. A ``CTRL`` write that changes ``INSPECT_EN``, with a packet whose first beat
@@ -538,9 +570,10 @@ the SDC measures its port delays from the ideal clock edge. The first plan for t
 the port delays a virtual clock whose latency was set after clock tree synthesis to the
 mean latency of the port-connected sinks. A review of that plan, before it was built,
 found the cases below. The layout flow now times each port from the clock pins of its own
-sinks (``syn/pnr_ports.tcl``), as the Layout section of the README describes. No layout
-run has finished with it yet, so the last column names the check that will show each
-fix.
+sinks (``syn/pnr_ports.tcl``), as the Layout section of the README describes. Both
+control units have passed ``make pnr`` with it, at both corners with their port sinks
+reported. No unit with RAM macros has passed yet, so for RAM-fed ports the last column
+names the check that will show each fix.
 
 .. list-table::
    :header-rows: 1

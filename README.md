@@ -263,36 +263,35 @@ port timing holds only if the chip clocks every flop on its ports within that ra
 that corner. The CTS stage repairs setup only, and hold is repaired after global routing
 on routed parasitics, because the placement estimate of the clock wires put the RAM
 clock pins about 200 ps late and hold repair ran out of buffers. The clock tree places
-a buffer every 100 um and gives at most two RAM clock pins a leaf buffer. These port
-references and clock tree settings were added after the runs in the table below, and no
-run has finished with them yet.
+a buffer every 100 um and gives at most two RAM clock pins a leaf buffer. Units with RAM
+macros repair hold after global routing to a 30 ps margin, because the RAMs' 50 ps hold
+moved by up to 22 ps at the fast corner between the global-route estimate and detailed
+routing on the small egress.
 
-| Build | Unit | Cells | Area | Macros | WC setup | WC hold | BC setup | BC hold | DRC | Flow time | RTL |
-| --- | --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- |
-| small | control | 21,153 | 2,764 um2 | 0 | +734 ps | +37 ps | +848 ps | +34 ps | 0 | 83 min | before the CTRL delay |
-| large | control | 21,448 | 2,776 um2 | 0 | +771.6 ps | +34.4 ps | +868.4 ps | +34.9 ps | 0 | 115 min | before the CTRL delay |
+These runs passed on this release's RTL:
 
-The flow time is the sum of the stage times on a machine shared with other builds. The
-control units were laid out before the control unit began to present `CTRL` one cycle
-after its write response, so their figures are not from this release's RTL.
+| Build | Unit | Cells | Area | Macros | WC setup | WC hold | BC setup | BC hold | DRC | Port sinks WC | Port sinks BC | Run time |
+| --- | --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- | --- | ---: |
+| small | control | 17,817 | 2,535 um2 | 0 | +599.5 ps | +74.8 ps | +744.1 ps | +37.8 ps | 0 | 164.3 to 181.0 ps | 79.4 to 92.7 ps | 108 min |
+| large | control | 18,256 | 2,551 um2 | 0 | +583.1 ps | +74.8 ps | +772.5 ps | +37.7 ps | 0 | 160.7 to 180.3 ps | 76.9 to 92.3 ps | 117 min |
 
-No unit with RAM macros has finished the flow. These runs stopped short:
+The run time is the wall time of `make pnr` on a machine shared with other layouts and
+builds. Cells and area are those of the routed block, with the cells the flow adds.
+
+These runs did not pass:
 
 | Build | Unit | Cells in `make synth` | Furthest stage | Why it stopped |
 | --- | --- | ---: | --- | --- |
-| small | parser | 42,428 | Detailed routing, 60% of the first iteration | Ended by the machine's memory limit at 13.8 GB, beside other builds. Clock tree synthesis had passed, with 2,546 hold buffers on 1,885 endpoints. |
-| small | egress | 6,688 | Detailed routing, third iteration | Ended when the machine stopped, at 10.7 GB with 432 violations left. Clock tree synthesis had passed with a 4 um halo at 30% utilization, with 3,276 hold buffers on 758 endpoints. |
-| small | verifier_store | 16,459 | Global routing | 128 overflowing GCells in the channels between the RAM macros. This run used the port references, before the spread was added to the maximum delays, and the clock tree settings above. |
+| small | egress | 6,688 | Timing of the routed block | Every net was routed with no DRC violation in 71 minutes of detailed routing (12.9 GB). Setup held at both corners (+516.4 ps WC, +726.3 ps BC) and hold at WC (+35.9 ps), but hold at BC was -22.0 ps, from the packet buffer's write pointer into the write address of its RAM. Port sinks lay between 247.1 and 306.5 ps at WC and 139.9 and 181.7 ps at BC. A rerun from global routing with the 30 ps hold margin was in detailed routing when this release was cut. |
+| small | verifier_store | 16,459 | Hold repair after global routing | Global routing had no overflow with a 4 um halo at 30% utilization. The clock tree reaches the 85 RAM clock pins through leaf buffers on long wires around the macros (461.7 um of wire a sink, against 165.5 um for the flops), and 2,417 RAM write pins failed hold by up to 227.5 ps (-225.5 ns in total). The repair gained about 17 ps of total slack a buffer, so it would have needed over 13,000 buffers, and the run was ended. A tree built with the tool's default buffer distance gave -211.4 ps (-246.7 ns). |
+| small | parser | 42,428 | Global routing | Clock tree synthesis passed (port sinks 372.5 to 514.9 ps at WC) and global routing had no overflow. The run was ended before detailed routing, which at 30,000 cells an hour and 14 GB could not finish within the session beside the other runs. |
 
-Before the port references, the small verifier store failed clock tree synthesis on
-hold (-401 ps at 6,466 endpoints) when the resizer reached its buffer limit. After clock
-tree synthesis with the references, its port sinks lie between 381.8 and 744.4 ps at
-WC and 274.1 and 575.5 ps at BC, and its placement timing is -50.8 ps setup (-134.0 ps with
-the spread added) and -157.3 ps (WC) and -212.7 ps (BC) hold before the repair after
-global routing. A wider
-macro halo at lower utilization, as the egress unit has, is the next step for its
-congestion. Detailed routing of units with RAM macros needs 11 to 14 GB, so a run must
-have the machine's memory to itself.
+The flow's synthesis stops on the classifier and the matcher in both builds, because
+Yosys infers their arrays of flops as memories above the flow's limit of 4,096 bits
+(`SYNTH_MEMORY_MAX_BITS`). The whole correlator and the flow manager stop at the macro
+input check, with 208 and 782 RAM input pins reached from input ports in the small
+build. Detailed routing of units with RAM macros needs 11 to 14 GB, so at most one such
+run may be in detailed routing at a time.
 
 ### Blocks of the large units
 
@@ -311,13 +310,14 @@ make synth SYNTH_RTL=build/pnrprep/rtl SYNTH_UNITS=correlator_rules_block SYNTH_
 make pnr PNR_BUILDS=large PNR_UNITS=correlator_rules_block
 ```
 
-All figures below are from `make synth` on this release's RTL. None of these blocks has
-been laid out yet. No macro input pin of a listed block is reached from an input port.
+All figures below are from `make synth` on this release's RTL. Only the small verifier
+store has been through the layout flow, which it did not pass (see above). No macro input
+pin of a listed block is reached from an input port.
 
 | Build | Block | Cells | Macros | Worst setup slack | Worst hold slack | Status |
 | --- | --- | ---: | --- | ---: | ---: | --- |
 | large | verifier_store | 25,809 | 60 fakeram7_128x64, 20 fakeram7_256x256, 30 fakeram7_256x32 | +1,222.8 ps | +54.9 ps | ready |
-| small | verifier_store | 16,459 | 55 fakeram7_128x64, 30 fakeram7_64x21 | +1,238.8 ps | +47.9 ps | ready |
+| small | verifier_store | 16,459 | 55 fakeram7_128x64, 30 fakeram7_64x21 | +1,238.8 ps | +47.9 ps | laid out, fails hold (see above) |
 | large | verifier_lane_block | 66,858 | 60 fakeram7_128x64, 20 fakeram7_256x256, 42 fakeram7_256x32 | +804.1 ps | +54.9 ps | above the cell aim |
 | small | verifier_lane_block | 76,621 | 55 fakeram7_128x64, 30 fakeram7_64x21 | +792.1 ps | +47.9 ps | above the cell aim |
 | large | correlator_rules_block | 67,961 | 32 fakeregfile_128x64 | +968.7 ps | +55.9 ps | above the cell aim |
@@ -411,12 +411,14 @@ large build and the other three units have not been run at gate level.
   flow lookup, which stands in for the unit, is too large for one run.
 - The whole large build has not been synthesized. Each of its units meets 425 MHz on its
   own in `make synth` (see Synthesis).
-- `make pnr` has finished on the two control units only, on the RTL before the `CTRL`
-  delay. No unit with RAM macros has finished: the small parser and egress runs were
-  ended in detailed routing, by the memory limit and by a machine stop, and the small
-  verifier store overflows in global routing (see Layout). The port references after
-  clock tree synthesis have not yet been through a finished run, so this release is not
-  version 1.0.
+- `make pnr` has passed on the two control units only. No unit with RAM macros has
+  passed. The small egress routed cleanly and missed hold at the fast corner by 22.0 ps,
+  and its rerun with a 30 ps hold margin had not finished. The small verifier store
+  fails hold by 227.5 ps into its RAM write pins, because the clock tree reaches the
+  RAMs through leaf buffers on long wires. The small parser was ended before detailed
+  routing for lack of time. The classifier and the matcher stop in the flow's synthesis
+  on its 4,096-bit memory limit, and the correlator and the flow manager at the macro
+  input check (see Layout). This release is therefore not version 1.0.
 - `make coverage` ran to its end on this release's RTL with the top-level testbench
   before its stream and drain checks: 99.9% of lines (1,402 of 1,404), 99.9% of
   branches (2,677 of 2,680) and all 48 cover points hit (see Verification, section Coverage).
