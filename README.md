@@ -264,9 +264,9 @@ that corner. The CTS stage repairs setup only, and hold is repaired after global
 on routed parasitics, because the placement estimate of the clock wires put the RAM
 clock pins about 200 ps late and hold repair ran out of buffers. The clock tree places
 a buffer every 100 um and gives at most two RAM clock pins a leaf buffer. Units with RAM
-macros repair hold after global routing to a 30 ps margin, because the RAMs' 50 ps hold
-moved by up to 22 ps at the fast corner between the global-route estimate and detailed
-routing on the small egress.
+macros repair hold after global routing to a 30 ps margin, because on the small egress
+paths into the RAMs that the repair had cleared came out of detailed routing at -22 ps
+at the fast corner.
 
 These runs passed on this release's RTL:
 
@@ -284,10 +284,11 @@ These runs did not pass:
 | --- | --- | ---: | --- | --- |
 | small | egress | 6,688 | Timing of the routed block | Every net was routed with no DRC violation in 71 minutes of detailed routing (12.9 GB). Setup held at both corners (+516.4 ps WC, +726.3 ps BC) and hold at WC (+35.9 ps), but hold at BC was -22.0 ps, from the packet buffer's write pointer into the write address of its RAM. Port sinks lay between 247.1 and 306.5 ps at WC and 139.9 and 181.7 ps at BC. A rerun from global routing with the 30 ps hold margin was in detailed routing when this release was cut. |
 | small | verifier_store | 16,459 | Hold repair after global routing | Global routing had no overflow with a 4 um halo at 30% utilization. The clock tree reaches the 85 RAM clock pins through leaf buffers on long wires around the macros (461.7 um of wire a sink, against 165.5 um for the flops), and 2,417 RAM write pins failed hold by up to 227.5 ps (-225.5 ns in total). The repair gained about 17 ps of total slack a buffer, so it would have needed over 13,000 buffers, and the run was ended. A tree built with the tool's default buffer distance gave -211.4 ps (-246.7 ns). |
-| small | parser | 42,428 | Global routing | Clock tree synthesis passed (port sinks 372.5 to 514.9 ps at WC) and global routing had no overflow. The run was ended before detailed routing, which at 30,000 cells an hour and 14 GB could not finish within the session beside the other runs. |
+| small | parser | 42,428 | Global routing | Clock tree synthesis passed (port sinks 372.5 to 514.9 ps at WC) and global routing had no overflow. The run was ended before detailed routing, which at about 30,000 cells an hour and 14 GB could not have finished in the time left beside the other runs. |
 
-The flow's synthesis stops on the classifier and the matcher in both builds, because
-Yosys infers their arrays of flops as memories above the flow's limit of 4,096 bits
+The flow's synthesis stops on the classifier of both builds and on the small matcher
+(the large matcher was not tried), because Yosys infers their arrays of flops as
+memories above the flow's limit of 4,096 bits
 (`SYNTH_MEMORY_MAX_BITS`). The whole correlator and the flow manager stop at the macro
 input check, with 208 and 782 RAM input pins reached from input ports in the small
 build. Detailed routing of units with RAM macros needs 11 to 14 GB, so at most one such
