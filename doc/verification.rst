@@ -305,9 +305,9 @@ that no frame leaves while egress is held and that ingress takes at least 512 an
 most 576 frames before it is held (512 waiting in the packet buffer and 64 between the
 first beat and the verdict). Egress is then ready in 3% of cycles until 200 frames have
 left, and the rest drains at full rate. Frames, verdicts, order and counters are
-compared with the model as in every top-level test. The test takes 11,274 cycles when
-it follows a test that loaded the same tables, and 236,072 cycles when it runs alone
-and loads every table first.
+compared with the model as in every top-level test. In ``make test-top`` at seed 1 the
+test takes 18,368 cycles in the large build and 17,929 in the small one, because the
+test before it has loaded most of the same tables.
 
 No top-level test reaches ``c_counter_snapshot_carry``. The counters are read-only and
 clear only at reset, so the only way to a carry is to count up to it. The counter that
@@ -418,8 +418,8 @@ last of its frame is taken. The testbench then keeps ``i_s_axis_tvalid`` low unt
 has seen the write response, so the response falls on the stall whatever the response
 latency. The frame in progress keeps the old ``INSPECT_EN`` and the next frame takes the
 new one, as the model decides. One of the seven ``FLOW_EN`` changes is aimed the same
-way. Run alone at seed 1 with ``dv/tb/run_top.sh``, the test landed 14 ``CTRL``
-responses on such a stall in each build.
+way. In ``make test-top`` at seed 1 the test landed 15 ``CTRL`` responses on such a
+stall in each build.
 
 ``FLOW_EN`` has no exact packet boundary (see the Control section of the interface
 specification), so the test changes it only while no inspected packet is in flight. A
@@ -1198,7 +1198,7 @@ Known gaps
 ----------
 
 - The top-level test ``verdict_fifo_full`` does not fill the verdict FIFO. Ingress takes
-  514 frames in both builds at seed 1, too few for 512 verdicts to wait, so the point is
+  514 frames in both builds in ``make test-top`` at seed 1, too few for 512 verdicts to wait, so the point is
   hit only by the egress testbench.
 - ``c_flow_read_waits_slot`` is hit only in the small build, and the wrap of the flow
   manager's victim search past the clock hand only in the small build.

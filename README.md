@@ -66,7 +66,7 @@ named test loads it full.
 | Every offset hits, prefix groups of four | 4.61% of line rate (23.6 cycles per beat) | 4.61% (23.6) | above 4% | `make test-top`, `perf_all_hits` |
 | Every offset hits, nested groups of five in one bucket | 4.61% (23.6) | 4.61% (23.6) | above 4% | `make test-top`, `perf_all_hits_nested` |
 | Every offset hits, eight-bucket chains of 40 strings | 0.60% (180.4), missed, see Known issues | 0.61% (179.4), missed, see Known issues | above 4% | `make test-top`, `perf_all_hits_chain` |
-| Every offset hits, a distinct prefix group at every offset, 256, 128, 1,500-byte frames | 0.68%, 1.44%, 2.78%, missed, see Known issues | 4.48%, 2.78%, 4.45%, missed at 128 bytes, see Known issues | above 4% | `make test-top`, `review_all_hits_distinct` |
+| Every offset hits, a distinct prefix group at every offset, 256, 128, 1,500-byte frames | 0.68%, 1.44%, 2.78%, missed, see Known issues | 4.47%, 2.81%, 4.45%, missed at 128 bytes, see Known issues | above 4% | `make test-top`, `review_all_hits_distinct` |
 | Held ingress cycles after a swap under 512 (128) flows of 64-byte frames | 427 (budget 1,024) | 0 (budget 384) | 2 (3) per flow | `make test-top`, `swap_all_flows` |
 | Pure ACKs after a swap on 512 (128) flows whose tail windows all hit | 1.000, 42 cycles, no candidate | 1.000, 46 cycles, no candidate | 1, at most 48 cycles | `make test-top`, `review_pure_acks_after_swap` |
 | A FIN alone after a swap, then a segment, tail starts -63 to -1 for a string of each class | 94 rules of 94 expected | 94 of 94 | every rule | `make test-top`, `review_fin_after_swap` |
@@ -397,7 +397,7 @@ large build and the other three units have not been run at gate level.
   beat in the verifier testbench.
 - When every offset starts its own prefix group of four or five nested strings, the
   rule correlator walks the rule lists of thousands of distinct strings a packet
-  (`review_all_hits_distinct`, down to 0.68% of line rate in the large build and 2.78% in the small one). Meeting the target needs a wider
+  (`review_all_hits_distinct`, down to 0.68% of line rate in the large build and 2.81% in the small one). Meeting the target needs a wider
   rule-list walk (Design review, section Review of the closure changes, E1).
 - The throughput targets assume the rule lists of full tables and fewer than one fired
   rule per cycle. Longer lists on one-byte strings, or traffic that fires more rules,
