@@ -1152,8 +1152,8 @@ and truncates to 0 in the index width, so ``hit_entry`` is unchanged in every bu
 ``m017.ys`` proves both builds. m027 is an off-by-one port on the event filter's
 flattened update in ``rtl/correlator/thr_correlator_filter.sv``.
 
-In CI's last run 29 mutants were killed and 2 were proved equivalent (m017 and m021),
-with none waived, of 31.
+In a run of ``.ci/run`` on this release, ``make mutants`` killed 29 mutants and proved 2
+equivalent (m017 and m021), with none waived, of 31.
 
 Continuous integration
 ----------------------

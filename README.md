@@ -446,11 +446,12 @@ large build and the other three units have not been run at gate level.
 - Yosys's check pass does not finish on the flattened design in CI time, so `elab`
   checks each module on its own. Combinational loops that cross module boundaries are
   left to Verilator's lint.
-- The last full run of `.ci/run`, on a clean clone on an otherwise idle 8-core machine,
-  passed all six checks in 31 min 23 s (lint 14 min 52 s, elab 15 min 48 s, test 21 min
-  11 s, coverage 3 s, formal 17 min 39 s and mutants 31 min 20 s), against the aim of
-  half an hour. The mutants, with the 14-minute equivalence proof of m017, are the
-  longest check.
+- CI is aimed at half an hour and takes about that on an otherwise idle 8-core machine
+  (31 min 16 s in the last landed run). A run of `.ci/run` on a clean clone of this
+  release passed all six checks in 58 min 00 s on a machine busy with two layouts (lint
+  39 min 26 s, elab 43 min 02 s, test 47 min 11 s, coverage 3 s, formal 43 min 07 s and
+  mutants 57 min 56 s). The mutants, with the 14-minute equivalence proof of m017, are
+  the longest check.
 - The FLOW_EN bit of CTRL takes effect at one packet, which may be any packet between
   the first beats accepted before the write response and after it (interface
   specification, section Control). Clearing FLOW_EN neither writes back nor drops cached
