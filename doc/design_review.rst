@@ -506,8 +506,8 @@ numbered L1 to L6 (layout), K1 and K2 (control) and T2 (timing).
      - Hold fails after routing
      - Units with RAM macros repair hold after global routing to a 30 ps margin
        (``HOLD_SLACK_MARGIN`` in ``syn/config.mk``). The control units keep none.
-     - Not yet shown. ``make pnr`` of the small egress with the margin had not finished
-       for this release.
+     - Not met. ``make pnr`` of the small egress with the margin left -4.4 ps at BC on
+       four write-data pins of the same RAM, whose leaf clock buffer adds 95 ps.
    * - L4. The small verifier store after global routing. The clock tree reaches the 85
        RAM clock pins through leaf buffers on long wires around the macros, and 2,417
        RAM write pins fail hold by up to 227.5 ps, which would take over 13,000 hold

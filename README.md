@@ -266,7 +266,7 @@ clock pins about 200 ps late and hold repair ran out of buffers. The clock tree 
 a buffer every 100 um and gives at most two RAM clock pins a leaf buffer. Units with RAM
 macros repair hold after global routing to a 30 ps margin, because on the small egress
 paths into the RAMs that the repair had cleared came out of detailed routing at -22 ps
-at the fast corner.
+at the fast corner. With the margin the small egress still missed by 4.4 ps.
 
 These runs passed on this release's RTL:
 
@@ -282,7 +282,7 @@ These runs did not pass:
 
 | Build | Unit | Cells in `make synth` | Furthest stage | Why it stopped |
 | --- | --- | ---: | --- | --- |
-| small | egress | 6,688 | Timing of the routed block | Every net was routed with no DRC violation in 71 minutes of detailed routing (12.9 GB). Setup held at both corners (+516.4 ps WC, +726.3 ps BC) and hold at WC (+35.9 ps), but hold at BC was -22.0 ps, from the packet buffer's write pointer into the write address of its RAM. Port sinks lay between 247.1 and 306.5 ps at WC and 139.9 and 181.7 ps at BC. A rerun from global routing with the 30 ps hold margin was in detailed routing when this release was cut. |
+| small | egress | 6,688 | Timing of the routed block | Both runs routed every net with no DRC violation (72 minutes of detailed routing, 12.4 GB) and held setup at both corners and hold at WC. The first, without a hold margin, left -22.0 ps of hold at BC on paths from the packet buffer's write pointer into the write address of its RAM. The second, rerun from global routing with the 30 ps margin, left -4.4 ps at BC on four write-data pins of the same RAM, whose leaf clock buffer adds 95 ps (WC +521.7 ps setup and +81.4 ps hold, BC +729.0 ps setup, 21,651 cells, 9,452 um2, port sinks 247.0 to 305.8 ps at WC and 140.0 to 181.2 ps at BC). |
 | small | verifier_store | 16,459 | Hold repair after global routing | Global routing had no overflow with a 4 um halo at 30% utilization. The clock tree reaches the 85 RAM clock pins through leaf buffers on long wires around the macros (461.7 um of wire a sink, against 165.5 um for the flops), and 2,417 RAM write pins failed hold by up to 227.5 ps (-225.5 ns in total). The repair gained about 17 ps of total slack a buffer, so it would have needed over 13,000 buffers, and the run was ended. A tree built with the tool's default buffer distance gave -211.4 ps (-246.7 ns). |
 | small | parser | 42,428 | Global routing | Clock tree synthesis passed (port sinks 372.5 to 514.9 ps at WC) and global routing had no overflow. The run was ended before detailed routing, which at about 30,000 cells an hour and 14 GB could not have finished in the time left beside the other runs. |
 
@@ -414,7 +414,7 @@ large build and the other three units have not been run at gate level.
   own in `make synth` (see Synthesis).
 - `make pnr` has passed on the two control units only. No unit with RAM macros has
   passed. The small egress routed cleanly and missed hold at the fast corner by 22.0 ps,
-  and its rerun with a 30 ps hold margin had not finished. The small verifier store
+  and by 4.4 ps on four RAM write pins when rerun with a 30 ps hold margin. The small verifier store
   fails hold by 227.5 ps into its RAM write pins, because the clock tree reaches the
   RAMs through leaf buffers on long wires. The small parser was ended before detailed
   routing for lack of time. The classifier and the matcher stop in the flow's synthesis
