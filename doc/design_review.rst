@@ -683,3 +683,88 @@ names the check that will show each fix.
        synthesis. No ``make pnr`` run has written ``port_paths.txt`` yet. The classifier
        and the matcher stop in the flow's synthesis on its memory limit and have no
        list.
+
+Correlator sizing review
+------------------------
+
+A code review of the rule correlator found two sizing faults, R8 and R9. The fix carries
+each string's bounds and rule list with its events, from the signature entry or the
+short entry, removes the string table, and sizes the short-event transfer and the
+rule-list walk for each build. The changed specification was reviewed before its RTL was
+written, and the findings are C1 to C7.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 10 30 26
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R8. The event filter takes up to 20 (10) events a cycle and read each one's bounds
+       from its own copy of the 6,272-word (1,568) bounds table, and each of the eight
+       expanders held its own copy of the string table. In the large build that was 980
+       of the correlator's 1,464 fakeregfile_128x64 macros for the bounds alone.
+     - Area
+     - A signature entry holds its string's bounds and rule list (W17, W18), a short
+       entry its rule list (W2), and every event carries them from the lane or the
+       short comparator. The string table is gone, and every correlator table is held
+       once per bank.
+     - ``make synth`` macro counts in the README, verifier and correlator testbenches,
+       top-level ``table_access`` and ``review_carried_bounds``.
+   * - R9. The large build takes twice the bytes of the small one a beat, but both had
+       four short events a transfer and eight expanders on 16 rule-list banks, so a
+       one-byte short table held the large build at 0.734 and 0.918 beats per cycle.
+     - Throughput
+     - Eight short events a transfer and eight short and eight Bloom expanders on 32
+       rule-list banks in the large build. The small build keeps four, four and four on
+       16 banks. Demand and capacity are in the interface specification, section
+       Performance.
+     - Top-level ``perf_short_bytes`` in both builds, matcher and correlator
+       testbenches.
+   * - C1. Small build, a signature entry written with string ID 1,029. With the string
+       table gone, no width was defined for the ID, so it could read back as 5 and load
+       as string 5, or as 1,029 and load nothing.
+     - Specification gap
+     - The ID is stored with the string ID width of the build (12 or 10 bits).
+     - Top-level ``table_access``, verifier testbench.
+   * - C2. A class-0 bucket whose only valid entry holds ID 3,100 links to a bucket that
+       holds string 50. If an entry that loads nothing were treated as invalid, the
+       lane would stop at the first bucket and miss string 50.
+     - Missed alert
+     - An entry that loads nothing still counts as valid for the link rule, and never
+       confirms.
+     - Verifier testbench, entries outside their class's ranges.
+   * - C3. A class-1 entry holding ID 100 (a class-0 ID) with length 9 would be
+       confirmed by the lane with its own bounds and list, although string 100 cannot
+       be a class-1 string.
+     - Specification gap
+     - An entry loads its string only when the ID and the length both lie in its
+       class's ranges. The duplicate rule covers one store and bank.
+     - Verifier testbench, model self-test.
+   * - C4. A list with pointer 2,040 and count 16 in the small build. Whether words 0
+       to 7 follow word 2,047 was not stated, and a rule named only there fires under
+       one reading.
+     - Specification gap
+     - Word *i* of a list is at (pointer + *i*) modulo the rule-list size, and a count
+       of 0 is an empty list.
+     - Correlator testbench, model self-test.
+   * - C5. The demand recomputed from the stated tables is 4.45 short events, 7.9 words
+       and 14.6 updates a cycle (large) and 0.56, 0.99 and 1.82 (small), with 1.78 words
+       a list. The plan had 4.5, 7.8 and 1.75, and 0.5 in the small build, which 128-byte
+       frames already exceed.
+     - Budget
+     - The Performance table gives the recomputed figures.
+     - Correlator testbench, sustained words and updates a cycle.
+   * - C6. The plan left the capacity to be measured and the large scoreboard at 32 or
+       64 banks, so a test written from the specification had nothing to check.
+     - Specification gap
+     - The specification gives the structural capacity and the bank counts, and the
+       README gives the sustained rate from the correlator testbench.
+     - Correlator testbench.
+   * - C7. The combinational port path lists name ``o_table_req[601:600]`` and 139 bits
+       of the correlator's ``o_table_rdata``, which fit the netlists before the
+       19-word table bus.
+     - Stale figure
+     - The lists are taken again from this release's netlists.
+     - ``syn/macro_inputs.py --ports`` on the netlists of ``make synth``.

@@ -401,14 +401,24 @@ A string is 1 to 64 bytes, compared exactly. Its ID decides where it is loaded.
 
 In the small build the ranges are 0 to 255, 256 to 511, 512 to 767 and 768 to 783.
 Every string carries a lower bound ``LO`` and an upper bound ``HI`` on its end
-position. The bounds of a Bloom-class string are in the string table. Those of a short
-string are in its short entry.
+position, and a rule list. A Bloom-class string keeps its bounds and the pointer and
+word count of its rule list in its signature entry, and a short string keeps them in
+its short entry.
 
 A short string is loaded when its short entry has a length of 1 to 3. A Bloom-class
 string is loaded when a valid signature entry holds it with a length inside its class's
 range, the four Bloom bits of its first W bytes are set, and the entry lies in the
 chain of buckets that the lane rule of the Verifier tables section walks from its
-first bucket. Only loaded strings are searched for.
+first bucket. Only loaded strings are searched for. An entry of the store of class *c*
+loads its string only when the string ID lies in the ID range of class *c* and the
+length in the length range of class *c*. Any other valid entry loads nothing, so it
+never confirms an occurrence, but it still counts as a valid entry for the link rule of
+the Verifier tables section.
+
+The rule compiler gives every string ID at most one valid entry in the store of its
+class in a bank. If two valid entries of one store and bank load the same ID, the rules
+fired and the match records of the packets inspected under that bank are not specified,
+and every frame still leaves unchanged, in order and with one verdict.
 
 Search
 ^^^^^^
@@ -429,7 +439,7 @@ Rules
 
 A rule has up to four slots and one header class. Its rule-table entry gives the valid
 bit, the slot mask, the class and a window [``LO``, ``HI``] of end positions for each
-slot. The rule list of string *s* (pointer and count in the string table) holds the
+slot. The rule list of string *s* (pointer and count in its signature or short entry) holds the
 (rule, slot) pairs that name *s*. Slot *k* of rule *r* is satisfied when some string
 whose list holds (*r*, *k*) has an event at a position *e* with ``LO`` <= e <= ``HI`` of
 the slot. Rule *r* fires when it is valid, its slot mask is not empty, every slot of
@@ -685,12 +695,13 @@ Tables
 
 Every table has two banks. Software writes and reads only the shadow bank, through
 indirect table access. Packets use the bank of their generation. Each table entry is
-one to 18 data words (``TABLE_DATA0`` to ``TABLE_DATA17``, W0 to W17 below). Bits
+one to 19 data words (``TABLE_DATA0`` to ``TABLE_DATA18``, W0 to W18 below). Bits
 not named in a format must be written as zero and read back as zero. Fields that name
 an entry of another table (the address and range indexes of a class, the class of a
-rule, the rule-list pointer, the rule field of a rule-list column and the string ID of a
-signature entry) are stored with the width of the table they name, and higher bits are
-dropped. The rule-list word count keeps all 13 bits.
+rule, the rule-list pointer and the rule field of a rule-list column) are stored with the
+width of the table they name, and higher bits are dropped. The string ID of a signature
+entry is stored with the string ID width of the Builds table (12 or 10 bits), and the
+rule-list word count keeps all 13 bits.
 
 .. list-table::
    :header-rows: 1
@@ -725,9 +736,6 @@ dropped. The rule-list word count keeps all 13 bits.
    * - 0x38 + c
      - Bucket links of class *c*
      - 256, 64
-   * - 0x40
-     - String table
-     - 3,136, 784
    * - 0x41
      - Rule list
      - 8,192, 2,048
@@ -796,6 +804,9 @@ selects bit v mod 32 of word v / 32 of the table. A Bloom table entry is one 32-
    * - Short strings
      - W1
      - [13:0] ``LO``, [29:16] ``HI``
+   * - Short strings
+     - W2
+     - [12:0] rule-list pointer, [28:16] rule-list word count
    * - Bloom
      - W0
      - 32 table bits
@@ -806,7 +817,7 @@ Verifier tables
 A candidate of class *c* is verified in a chain of buckets. Its first bucket is
 (H0 xor ``DISP[H1 mod BUCKETS]``) mod ``BUCKETS``, where H0 and H1 are hashes 0 and 1
 of its window. Each bucket holds five signature entries, and a signature entry index is
-bucket x 5 + slot. A valid entry confirms the string when its bytes equal the packet
+bucket x 5 + slot. A valid entry that loads its string (see Strings) confirms the string when its bytes equal the packet
 bytes from the candidate's start, the whole string lies within the bytes present and
 its end position is 0 or more. The lane then follows the bucket's link when the link is
 valid and at least one valid entry of the bucket has the candidate's window as its first
@@ -847,6 +858,12 @@ their candidates.
      - W1 to W16
      - String bytes, byte 0 in W1[7:0]. Class 0 keeps bytes 0 to 6, class 1 bytes 0 to
        14, class 2 all 64. Bytes beyond the length are zero
+   * - Signature store
+     - W17
+     - [12:0] rule-list pointer, [28:16] rule-list word count
+   * - Signature store
+     - W18
+     - [13:0] ``LO``, [29:16] ``HI``
    * - Bucket links
      - W0
      - [``BUCKET_W``-1:0] next bucket, [31] valid
@@ -860,12 +877,6 @@ Correlator tables
    * - Table
      - Word
      - Bits and fields
-   * - String table
-     - W0
-     - [12:0] rule-list pointer, [28:16] rule-list word count
-   * - String table
-     - W1
-     - [13:0] ``LO``, [29:16] ``HI`` (used for Bloom-class strings only)
    * - Rule list
      - W0
      - [15:0] column 0, [31:16] column 1
@@ -881,8 +892,10 @@ Correlator tables
 
 A rule-list column holds [0] valid, [2:1] slot and [13:3] the rule ID shifted right by
 two. The rule ID of column *i* is (field x 4) + i, so a word names at most one rule of
-each residue mod 4. The list of a string is the ``count`` words from ``pointer``. An
-upper bound or window end of 16,383 places no limit.
+each residue mod 4. Word *i* of the list of a string is the rule-list word at
+(``pointer`` + *i*) mod 8,192 (2,048), for *i* from 0 to ``count`` - 1, so a list can
+wrap past the last word, and a count of 0 is an empty list. An upper bound or window end
+of 16,383 places no limit.
 
 Registers
 ---------
@@ -970,8 +983,8 @@ read-only register and a read of a write-only one answer SLVERR and change nothi
      - RO
      - 0
      - [0] ``ERROR``, set when the last command was refused
-   * - 0x080 to 0x0C4
-     - ``TABLE_DATA0`` to ``TABLE_DATA17``
+   * - 0x080 to 0x0C8
+     - ``TABLE_DATA0`` to ``TABLE_DATA18``
      - RW
      - 0
      - Entry words
@@ -1034,7 +1047,7 @@ Indirect table access
 
 To write an entry, you set ``TABLE_SEL``, ``TABLE_INDEX`` and the data words, then
 write 1 to ``TABLE_CMD``. To read one, you set the selector and index and write 2; the
-entry's words then replace ``TABLE_DATA0`` to ``TABLE_DATA17``, with zero in words the
+entry's words then replace ``TABLE_DATA0`` to ``TABLE_DATA18``, with zero in words the
 table does not use. The write response to ``TABLE_CMD`` returns only when the command
 has completed, so you can read the data or issue the next command at once.
 
@@ -1238,8 +1251,39 @@ random class, and every header class, address entry and port range valid with ra
 fields. The short table may hold any mix of lengths from 1 to 3, and a short table of
 64 (small build 16) distinct one-byte strings is a full table too. On random payload
 every one-byte string occurs in nearly every long frame, and each short string has at
-most one event per packet (see Search), so you can expect up to about 4.5 short events
-per cycle in the large build for frames of 128 to 256 bytes.
+most one event per packet (see Search).
+
+The short-event transfer and the rule-list walk of each build are sized for that
+demand. The demand takes a one-byte short table on random payload, with 54 bytes of
+headers, and the rule lists of full tables, in which a string's list is 1.78 rule-list
+words and 3.27 scoreboard updates on average. The capacity is the most that the rule
+correlator can take in one cycle. The sustained rate that its own testbench measures is
+given in the README.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Short events and rule-list walk
+     - Large
+     - Small
+   * - Short events a transfer from the matcher, capacity
+     - 8
+     - 4
+   * - Short events per cycle, demand (peak at 192 and 208-byte frames)
+     - 4.45
+     - 0.56
+   * - Rule-list expanders (short and Bloom), rule-list banks
+     - 8 and 8, 32
+     - 4 and 4, 16
+   * - Rule-list words per cycle, demand and capacity (one a bank)
+     - 7.9, 32
+     - 0.99, 16
+   * - Scoreboard banks
+     - 32
+     - 32
+   * - Scoreboard updates per cycle, demand and capacity (one a bank)
+     - 14.6, 32
+     - 1.82, 32
 
 The throughput targets assume the rule lists of full tables, in which a string is named
 by 3.27 (rule, slot) pairs on average, and fewer than one fired rule per cycle, because

@@ -108,6 +108,7 @@ package thr_pkg;
   localparam int RULE_COUNT_W = 13;
   localparam int RULE_SLOTS = 4;
   localparam int RULE_LIST_W = $clog2(RULE_LIST_WORDS);
+  localparam int LIST_COUNT_W = 13;
   localparam int RULE_COLUMNS = 4;
   localparam int CLASS_ID_W = $clog2(HDR_CLASSES);
   localparam int ADDR_ID_W = $clog2(ADDR_ENTRIES);
@@ -129,11 +130,12 @@ package thr_pkg;
   // Table bus
   localparam int TABLE_ID_W = 8;
   localparam int TABLE_INDEX_W = 16;
-  localparam int TABLE_WORDS = 18;
+  localparam int TABLE_WORDS = 19;
   localparam int TABLE_DATA_W = TABLE_WORDS * 32;
 
-  // Event streams
-  localparam int SHORT_EVENTS_PER_BEAT = 4;
+  // Event streams. The large build takes twice the bytes of the small one a beat, and
+  // a short table of one-byte strings gives it up to 4.5 short events a cycle.
+  localparam int SHORT_EVENTS_PER_BEAT = SMALL_BUILD ? 4 : 8;
   localparam int LANE_EVENTS = BUCKET_ENTRIES;
   localparam int VERIFIED_EVENTS_PER_BEAT = LANE_EVENTS * LANES;
 
@@ -159,7 +161,6 @@ package thr_pkg;
     TABLE_DISP_BASE  = 8'h30,
     TABLE_SIG_BASE   = 8'h34,
     TABLE_LINK_BASE  = 8'h38,
-    TABLE_STRING     = 8'h40,
     TABLE_RULE_LIST  = 8'h41,
     TABLE_RULE       = 8'h42
   } table_id_e;
@@ -187,7 +188,6 @@ package thr_pkg;
     if (code >= 32'(TABLE_LINK_BASE) && code < 32'(TABLE_LINK_BASE) + BLOOM_CLASSES) begin
       return BUCKETS;
     end
-    if (code == 32'(TABLE_STRING)) return STRINGS;
     if (code == 32'(TABLE_RULE_LIST)) return RULE_LIST_WORDS;
     if (code == 32'(TABLE_RULE)) return RULES;
     return 0;
@@ -300,11 +300,30 @@ package thr_pkg;
     logic                 truncated;
   } pkt_end_t;
 
-  // String event at an end position
+  // End-position bounds of a string or a rule slot
+  typedef struct packed {
+    logic [POS_W-1:0] hi;
+    logic [POS_W-1:0] lo;
+  } window_t;
+
+  // Rule list of a string
+  typedef struct packed {
+    logic [LIST_COUNT_W-1:0] count;
+    logic [RULE_LIST_W-1:0]  pointer;
+  } list_ref_t;
+
+  // String event at an end position, with the string's rule list
   typedef struct packed {
     logic [STRING_ID_W-1:0] string_id;
     logic [POS_W-1:0]       end_pos;
+    list_ref_t              list;
   } string_event_t;
+
+  // Confirmed event with the bounds of its signature entry
+  typedef struct packed {
+    string_event_t event_data;
+    window_t       bounds;
+  } confirmed_event_t;
 
   // Short-string events of one beat, or an end marker
   typedef struct packed {
@@ -338,8 +357,8 @@ package thr_pkg;
     logic                                         is_end;
     logic                                         bank;
     logic [PKT_NUM_W-1:0]                         pkt_num;
-    logic [VERIFIED_EVENTS_PER_BEAT-1:0]          valid;
-    string_event_t [VERIFIED_EVENTS_PER_BEAT-1:0] events;
+    logic [VERIFIED_EVENTS_PER_BEAT-1:0]             valid;
+    confirmed_event_t [VERIFIED_EVENTS_PER_BEAT-1:0] events;
   } verified_beat_t;
 
   // Verdict on the last egress beat

@@ -70,7 +70,7 @@
 #define THR_REG_COUNTER_LO(i) (0x100u + 8u * (uint32_t)(i))
 #define THR_REG_COUNTER_HI(i) (0x104u + 8u * (uint32_t)(i))
 
-#define THR_TABLE_WORDS 18u
+#define THR_TABLE_WORDS 19u
 
 /* Reset and fixed values */
 #define THR_ID_VALUE 0x54485231u
@@ -166,7 +166,6 @@
 #define THR_TABLE_DISP(c) (0x30u + (uint32_t)(c))
 #define THR_TABLE_SIG(c) (0x34u + (uint32_t)(c))
 #define THR_TABLE_LINK(c) (0x38u + (uint32_t)(c))
-#define THR_TABLE_STRING 0x40u
 #define THR_TABLE_RULE_LIST 0x41u
 #define THR_TABLE_RULE 0x42u
 
@@ -180,7 +179,6 @@
 #define THR_DISP_ENTRIES THR_BUCKETS
 #define THR_SIG_ENTRIES (THR_BUCKETS * THR_BUCKET_ENTRIES)
 #define THR_LINK_ENTRIES THR_BUCKETS
-#define THR_STRING_ENTRIES THR_STRINGS
 #define THR_RULE_LIST_ENTRIES THR_RULE_LIST_WORDS
 #define THR_RULE_ENTRIES THR_RULES
 
@@ -263,6 +261,10 @@
 #define THR_SHORT_W1_LO_MASK 0x00003FFFu
 #define THR_SHORT_W1_HI_SHIFT 16
 #define THR_SHORT_W1_HI_MASK 0x3FFF0000u
+#define THR_SHORT_W2_LIST_PTR_SHIFT 0
+#define THR_SHORT_W2_LIST_PTR_MASK 0x00001FFFu
+#define THR_SHORT_W2_LIST_COUNT_SHIFT 16
+#define THR_SHORT_W2_LIST_COUNT_MASK 0x1FFF0000u
 
 /* Bloom tables, hash value v selects bit v mod 32 of word v / 32 */
 #define THR_BLOOM_WORD(v) ((uint32_t)(v) >> 5)
@@ -282,22 +284,20 @@
 #define THR_SIG_W0_STRING_ID_MASK 0x0FFF0000u
 #define THR_SIG_BYTE_WORD(b) (1u + (uint32_t)(b) / 4u)
 #define THR_SIG_BYTE_SHIFT(b) (8u * ((uint32_t)(b) % 4u))
+#define THR_SIG_W17_LIST_PTR_SHIFT 0
+#define THR_SIG_W17_LIST_PTR_MASK 0x00001FFFu
+#define THR_SIG_W17_LIST_COUNT_SHIFT 16
+#define THR_SIG_W17_LIST_COUNT_MASK 0x1FFF0000u
+#define THR_SIG_W18_LO_SHIFT 0
+#define THR_SIG_W18_LO_MASK 0x00003FFFu
+#define THR_SIG_W18_HI_SHIFT 16
+#define THR_SIG_W18_HI_MASK 0x3FFF0000u
 
 /* Bucket links */
 #define THR_LINK_W0_NEXT_SHIFT 0
 #define THR_LINK_W0_NEXT_MASK ((1u << THR_BUCKET_W) - 1u)
 #define THR_LINK_W0_VALID_SHIFT 31
 #define THR_LINK_W0_VALID_MASK 0x80000000u
-
-/* String table */
-#define THR_STRING_W0_LIST_PTR_SHIFT 0
-#define THR_STRING_W0_LIST_PTR_MASK 0x00001FFFu
-#define THR_STRING_W0_LIST_COUNT_SHIFT 16
-#define THR_STRING_W0_LIST_COUNT_MASK 0x1FFF0000u
-#define THR_STRING_W1_LO_SHIFT 0
-#define THR_STRING_W1_LO_MASK 0x00003FFFu
-#define THR_STRING_W1_HI_SHIFT 16
-#define THR_STRING_W1_HI_MASK 0x3FFF0000u
 
 /* Rule list, column i in word i / 2 at bit 16 x (i mod 2), rule ID (field x 4) + i */
 #define THR_RULE_LIST_COLUMN_WORD(i) ((uint32_t)(i) / 2u)

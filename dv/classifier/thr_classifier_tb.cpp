@@ -26,7 +26,7 @@ constexpr uint64_t kMaxAckLatency = 8;
 constexpr int kResetCycles = 8;
 constexpr int kReportedFailures = 10;
 constexpr uint8_t kOwnedTables[3] = {thr::kTableAddress, thr::kTablePortRange, thr::kTableClass};
-constexpr uint8_t kForeignTables[4] = {thr::kTableH3Seed, thr::kTableShort, thr::kTableString,
+constexpr uint8_t kForeignTables[4] = {thr::kTableH3Seed, thr::kTableShort, thr::kTableRuleList,
                                        thr::kTableRule};
 
 // Bit access for narrow and wide Verilator signals

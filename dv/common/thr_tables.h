@@ -7,7 +7,7 @@
 
 namespace thr {
 
-constexpr int kTableWords = 18;
+constexpr int kTableWords = 19;
 
 enum TableId : uint8_t {
   kTableAddress = 0x01,
@@ -19,10 +19,15 @@ enum TableId : uint8_t {
   kTableDispBase = 0x30,   // + class
   kTableSigBase = 0x34,    // + class
   kTableLinkBase = 0x38,   // + class
-  kTableString = 0x40,
   kTableRuleList = 0x41,
   kTableRule = 0x42,
 };
+
+// Words of the string entries that hold bounds and rule lists
+constexpr int kShortBoundsWord = 1;
+constexpr int kShortListWord = 2;
+constexpr int kSigListWord = 17;
+constexpr int kSigBoundsWord = 18;
 
 using TableWords = std::array<uint32_t, kTableWords>;
 

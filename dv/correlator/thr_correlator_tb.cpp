@@ -26,16 +26,26 @@ namespace {
 const thr::Build kBuild = thr::Build::small_build();
 const char* const kBuildName = "small";
 constexpr int kStringIdW = 10;
+constexpr int kListPointerW = 11;
+constexpr int kShortEvents = 4;
 #else
 const thr::Build kBuild = thr::Build::large();
 const char* const kBuildName = "large";
 constexpr int kStringIdW = 12;
+constexpr int kListPointerW = 13;
+constexpr int kShortEvents = 8;
 #endif
 
+// Event layout of thr_pkg: list pointer and count, end position and string ID from bit 0,
+// and a confirmed event's bounds (LO, then HI) below its event
 constexpr int kPosW = 14;
-constexpr int kEventW = kStringIdW + kPosW;
-constexpr int kShortEvents = 4;
+constexpr int kListCountW = 13;
+constexpr int kEventW = kListPointerW + kListCountW + kPosW + kStringIdW;
+constexpr int kBoundsW = 2 * kPosW;
+constexpr int kConfirmedW = kEventW + kBoundsW;
 const int kVerifiedEvents = 5 * kBuild.lanes;
+const uint32_t kBloomStrings = uint32_t(kBuild.short_id_base());
+constexpr uint8_t kTableStringRemoved = 0x40;
 constexpr int kPktEndW = 58;
 constexpr uint64_t kWatchdogCycles = 200000;
 constexpr int kMaxAckLatency = 8;
@@ -77,10 +87,24 @@ void clear_all(T& target, int width) {
   for (int bit = 0; bit < width; bit += 32) put_bits(target, bit, std::min(32, width - bit), 0);
 }
 
+// An event with the rule list and bounds of its string's entry
 struct Event {
   uint32_t id;
   uint32_t end;
+  uint32_t pointer = 0;
+  uint32_t count = 0;
+  uint32_t lo = 0;
+  uint32_t hi = 0;
 };
+
+// Pack one event at bit lsb of a Verilator signal
+template <typename T>
+void put_event(T& target, int lsb, const Event& event) {
+  put_bits(target, lsb, kListPointerW, event.pointer);
+  put_bits(target, lsb + kListPointerW, kListCountW, event.count);
+  put_bits(target, lsb + kListPointerW + kListCountW, kPosW, event.end);
+  put_bits(target, lsb + kListPointerW + kListCountW + kPosW, kStringIdW, event.id);
+}
 
 // Each beat carries the sequence number of its packet and the number of end markers of
 // the other stream that must have been delivered before it is driven
@@ -108,12 +132,20 @@ struct Expected {
   std::vector<uint32_t> rules;
 };
 
-// A string as loaded into both tables
+// A string as loaded, with the bounds and rule list of its short or signature entry
 struct Loaded {
   uint32_t id;
   std::vector<uint8_t> bytes;
   uint32_t lo;
   uint32_t hi;
+  uint32_t pointer;
+  uint32_t count;
+};
+
+// Work of the rule-list walk on a set of packets
+struct Walk {
+  uint64_t words = 0;
+  uint64_t updates = 0;
 };
 
 class Bench {
@@ -126,8 +158,9 @@ class Bench {
 
   void reset();
   void tick();
-  bool load(const thr::RuleSet& set, int bank);
+  bool load(const thr::RuleSet& set, int bank, int wrap_string = -1);
   bool readback(int bank, int samples);
+  void refuse_string_table(int bank);
   void send(const std::vector<uint8_t>& payload, bool tcp, uint32_t seq, uint16_t port,
             uint8_t tcp_flags = 0x10);
   void send_frame(const std::vector<uint8_t>& frame, bool mac_error = false,
@@ -144,6 +177,8 @@ class Bench {
   int verdict_ready_percent = 90;
   int input_valid_percent = 100;
   bool dense_short = false;
+  // Fill every dense transfer, across payload beats, to measure the correlator alone
+  bool full_transfers = false;
   int end_events_percent = 0;
   uint64_t end_markers_with_events = 0;
   uint64_t end_flags_sent = 0;
@@ -168,6 +203,12 @@ class Bench {
   thr::Model model_;
   std::vector<Loaded> loaded_[2];
   uint32_t frames_sent = 0;
+  // Events with string IDs at or above BLOOM_STRINGS added to the verified stream
+  int foreign_per_packet = 0;
+  uint64_t foreign_sent = 0;
+  uint64_t wrapped_lists = 0;
+  std::vector<Walk> walks;
+  void assertions(bool on) { context_->assertOn(on); }
 
  private:
   void drive();
@@ -249,8 +290,7 @@ void Bench::drive() {
     const ShortBeat& beat = short_q_.front();
     clear_all(top_->i_short, 2 + kPktEndW + kShortEvents * (1 + kEventW));
     for (size_t i = 0; i < beat.events.size(); ++i) {
-      put_bits(top_->i_short, int(i) * kEventW, kPosW, beat.events[i].end);
-      put_bits(top_->i_short, int(i) * kEventW + kPosW, kStringIdW, beat.events[i].id);
+      put_event(top_->i_short, int(i) * kEventW, beat.events[i]);
       put_bits(top_->i_short, kShortEvents * kEventW + int(i), 1, 1);
     }
     put_bits(top_->i_short, kShortEvents * (kEventW + 1), kPktEndW, beat.pkt_end);
@@ -262,15 +302,16 @@ void Bench::drive() {
       short_ends_delivered >= verified_q_.front().after_short_ends &&
       percent(handshake_rng_) < input_valid_percent) {
     const VerifiedBeat& beat = verified_q_.front();
-    clear_all(top_->i_verified, 18 + kVerifiedEvents * (1 + kEventW));
+    clear_all(top_->i_verified, 18 + kVerifiedEvents * (1 + kConfirmedW));
     for (const auto& [port, event] : beat.events) {
-      put_bits(top_->i_verified, port * kEventW, kPosW, event.end);
-      put_bits(top_->i_verified, port * kEventW + kPosW, kStringIdW, event.id);
-      put_bits(top_->i_verified, kVerifiedEvents * kEventW + port, 1, 1);
+      put_bits(top_->i_verified, port * kConfirmedW, kPosW, event.lo);
+      put_bits(top_->i_verified, port * kConfirmedW + kPosW, kPosW, event.hi);
+      put_event(top_->i_verified, port * kConfirmedW + kBoundsW, event);
+      put_bits(top_->i_verified, kVerifiedEvents * kConfirmedW + port, 1, 1);
     }
-    put_bits(top_->i_verified, kVerifiedEvents * (kEventW + 1), 16, beat.pkt_num);
-    put_bits(top_->i_verified, kVerifiedEvents * (kEventW + 1) + 16, 1, beat.bank);
-    put_bits(top_->i_verified, kVerifiedEvents * (kEventW + 1) + 17, 1, beat.is_end);
+    put_bits(top_->i_verified, kVerifiedEvents * (kConfirmedW + 1), 16, beat.pkt_num);
+    put_bits(top_->i_verified, kVerifiedEvents * (kConfirmedW + 1) + 16, 1, beat.bank);
+    put_bits(top_->i_verified, kVerifiedEvents * (kConfirmedW + 1) + 17, 1, beat.is_end);
     top_->i_verified_valid = 1;
   }
   if (!top_->i_class_valid && !class_q_.empty()) {
@@ -353,20 +394,60 @@ void Bench::sample() {
   }
 }
 
-// Write one bank of the correlator tables and the model's copy of every table
-bool Bench::load(const thr::RuleSet& set, int bank) {
+// Write one bank of the correlator tables and the model's copy of every table. The rule
+// list is rotated so that the list of wrap_string, or else a random place, starts at the
+// last word, which makes lists run past the end of the table.
+bool Bench::load(const thr::RuleSet& set, int bank, int wrap_string) {
   std::mt19937_64 table_rng(rng_());
   thr::BuiltTables built = thr::build_tables(kBuild, set, table_rng);
   if (!built.ok) {
     check(false, "table build: " + built.error);
     return false;
   }
+  const uint32_t words = uint32_t(kBuild.rule_list_words);
+  const uint32_t pointer_mask = words - 1;
+  auto is_signature = [](const thr::TableEntry& entry) {
+    return entry.table >= thr::kTableSigBase && entry.table < thr::kTableSigBase + 3 &&
+           (entry.words[0] & 1);
+  };
+  auto is_short = [](const thr::TableEntry& entry) {
+    return entry.table == thr::kTableShort && ((entry.words[0] >> 24) & 3) != 0;
+  };
+  auto string_id = [&](const thr::TableEntry& entry) {
+    return is_short(entry) ? uint32_t(kBuild.short_id_base()) + entry.index
+                           : (entry.words[0] >> 16) & ((1u << kStringIdW) - 1);
+  };
+  auto list_word = [](thr::TableEntry& entry) -> uint32_t& {
+    return entry.words[entry.table == thr::kTableShort ? thr::kShortListWord : thr::kSigListWord];
+  };
+  auto bounds_word = [](const thr::TableEntry& entry) {
+    return entry.words[entry.table == thr::kTableShort ? thr::kShortBoundsWord
+                                                       : thr::kSigBoundsWord];
+  };
+
+  // Pick the rotation
+  uint32_t offset = std::uniform_int_distribution<uint32_t>(0, words - 1)(rng_);
+  if (wrap_string >= 0) {
+    for (thr::TableEntry& entry : built.image)
+      if ((is_signature(entry) || is_short(entry)) &&
+          string_id(entry) == built.string_ids[size_t(wrap_string)])
+        offset = (2 * words - 1 - (list_word(entry) & pointer_mask)) % words;
+  }
+
+  // Move every list word and every pointer by the offset
+  for (thr::TableEntry& entry : built.image) {
+    if (entry.table == thr::kTableRuleList) {
+      entry.index = (entry.index + offset) % words;
+    } else if (is_signature(entry) || is_short(entry)) {
+      uint32_t& word = list_word(entry);
+      word = (word & ~pointer_mask) | ((word & pointer_mask) + offset) % words;
+    }
+  }
+
   swap_to(bank ^ 1);
   for (const thr::TableEntry& entry : built.image) {
     model_.table_write(entry.table, entry.index, entry.words);
-    if (entry.table != thr::kTableString && entry.table != thr::kTableRuleList &&
-        entry.table != thr::kTableRule)
-      continue;
+    if (entry.table != thr::kTableRuleList && entry.table != thr::kTableRule) continue;
     clear_all(top_->i_table_req, 2 + 8 + 16 + 32 * thr::kTableWords);
     for (int word = 0; word < thr::kTableWords; ++word)
       put_bits(top_->i_table_req, 32 * word, 32, entry.words[word]);
@@ -388,11 +469,52 @@ bool Bench::load(const thr::RuleSet& set, int bank) {
     }
     tick();
   }
+
+  // Take each string's list and bounds from the entry that loads it
+  std::map<uint32_t, Loaded> by_id;
+  for (thr::TableEntry& entry : built.image) {
+    if (!is_signature(entry) && !is_short(entry)) continue;
+    const uint32_t list = list_word(entry), bounds = bounds_word(entry);
+    by_id[string_id(entry)] = {string_id(entry), {}, bounds & 0x3FFF, (bounds >> 16) & 0x3FFF,
+                               list & pointer_mask, (list >> 16) & 0x1FFF};
+  }
   loaded_[bank].clear();
-  for (size_t i = 0; i < set.strings.size(); ++i)
-    loaded_[bank].push_back(
-        {built.string_ids[i], set.strings[i].bytes, set.strings[i].lo, set.strings[i].hi});
+  for (size_t i = 0; i < set.strings.size(); ++i) {
+    auto found = by_id.find(built.string_ids[i]);
+    if (found == by_id.end()) {
+      check(false, "table build: no entry holds string " + std::to_string(i));
+      continue;
+    }
+    Loaded string = found->second;
+    string.bytes = set.strings[i].bytes;
+    check(string.lo == set.strings[i].lo && string.hi == set.strings[i].hi,
+          "table build: bounds of string " + std::to_string(i) + " in its entry");
+    wrapped_lists += string.pointer + string.count > words;
+    loaded_[bank].push_back(string);
+  }
   return true;
+}
+
+// Offer string-table commands, which no longer exist, and expect no acknowledgement
+void Bench::refuse_string_table(int bank) {
+  for (int write = 0; write < 2; ++write) {
+    clear_all(top_->i_table_req, 2 + 8 + 16 + 32 * thr::kTableWords);
+    put_bits(top_->i_table_req, 0, 32, 0x00050003u);
+    put_bits(top_->i_table_req, 32, 32, 0x00200010u);
+    put_bits(top_->i_table_req, 32 * thr::kTableWords, 16, 5);
+    put_bits(top_->i_table_req, 32 * thr::kTableWords + 16, 8, kTableStringRemoved);
+    put_bits(top_->i_table_req, 32 * thr::kTableWords + 24, 1, bank);
+    put_bits(top_->i_table_req, 32 * thr::kTableWords + 25, 1, write);
+    top_->i_table_req_valid = 1;
+    tick();
+    top_->i_table_req_valid = 0;
+    bool acked = false;
+    for (int wait = 0; wait < 4 * kMaxAckLatency; ++wait) {
+      acked = acked || top_->o_table_ack;
+      tick();
+    }
+    check(!acked, std::string("table 0x40 ") + (write ? "write" : "read") + " acknowledged");
+  }
 }
 
 // Make the model stamp packets with a generation of this bank
@@ -403,12 +525,11 @@ void Bench::swap_to(int bank) {
 
 // Read entries back and compare them with what was written
 bool Bench::readback(int bank, int samples) {
-  const uint8_t tables[3] = {thr::kTableString, thr::kTableRuleList, thr::kTableRule};
-  const uint32_t sizes[3] = {uint32_t(kBuild.strings()), uint32_t(kBuild.rule_list_words),
-                             uint32_t(kBuild.rules)};
+  const uint8_t tables[2] = {thr::kTableRuleList, thr::kTableRule};
+  const uint32_t sizes[2] = {uint32_t(kBuild.rule_list_words), uint32_t(kBuild.rules)};
   bool ok = true;
   for (int n = 0; n < samples; ++n) {
-    int which = n % 3;
+    int which = n % 2;
     uint32_t index = std::uniform_int_distribution<uint32_t>(0, sizes[which] - 1)(rng_);
     clear_all(top_->i_table_req, 2 + 8 + 16 + 32 * thr::kTableWords);
     put_bits(top_->i_table_req, 32 * thr::kTableWords, 16, index);
@@ -494,7 +615,8 @@ void Bench::send_frame(const std::vector<uint8_t>& frame, bool mac_error, bool r
         long end = start - tail_len + length - 1;
         if (end < 0) continue;
         if (std::equal(string.bytes.begin(), string.bytes.end(), stream.begin() + start))
-          hits.push_back({string.id, uint32_t(end)});
+          hits.push_back({string.id, uint32_t(end), string.pointer, string.count, string.lo,
+                          string.hi});
       }
       for (const Event& hit : hits) {
         if (hit.end < string.lo) continue;
@@ -515,6 +637,23 @@ void Bench::send_frame(const std::vector<uint8_t>& frame, bool mac_error, bool r
   std::sort(first_events.begin(), first_events.end());
   check(first_events == result.events,
         "own search and model disagree on the events of packet " + std::to_string(result.pkt_num));
+  check(!result.duplicate_ids, "tables with a string ID in two signature entries");
+
+  // Rule-list words and scoreboard updates that the model's events need
+  Walk walk;
+  for (const auto& [id, end] : result.events) {
+    for (const Loaded& string : loaded_[bank]) {
+      if (string.id != id) continue;
+      for (uint32_t word = 0; word < string.count; ++word) {
+        thr::TableWords list = model_.bank(bank).read(
+            thr::kTableRuleList, (string.pointer + word) % uint32_t(kBuild.rule_list_words));
+        for (int column = 0; column < 4; ++column)
+          walk.updates += (list[column / 2] >> (16 * (column % 2))) & 1;
+      }
+      walk.words += string.count;
+    }
+  }
+  walks.push_back(walk);
 
   // End record
   const thr::Verdict& v = result.verdict;
@@ -543,7 +682,9 @@ void Bench::send_frame(const std::vector<uint8_t>& frame, bool mac_error, bool r
                               : std::uniform_int_distribution<size_t>(1, kShortEvents)(rng_);
     const uint32_t payload_beat = shorts[i].end / uint32_t(kBuild.beat_bytes);
     for (; take > 0 && i < shorts.size(); --take) {
-      if (dense_short && shorts[i].end / uint32_t(kBuild.beat_bytes) != payload_beat) break;
+      if (dense_short && !full_transfers &&
+          shorts[i].end / uint32_t(kBuild.beat_bytes) != payload_beat)
+        break;
       beat.events.push_back(shorts[i++]);
     }
     short_q_.push_back(beat);
@@ -569,6 +710,7 @@ void Bench::send_frame(const std::vector<uint8_t>& frame, bool mac_error, bool r
   short_transfers++;
 
   // Bloom-class occurrences, each string in order, strings interleaved
+  const size_t first_beat = verified_q_.size();
   std::vector<size_t> next(bloom.size(), 0);
   size_t left = 0;
   for (const auto& hits : bloom) left += hits.size();
@@ -590,6 +732,39 @@ void Bench::send_frame(const std::vector<uint8_t>& frame, bool mac_error, bool r
     }
     verified_q_.push_back(beat);
   }
+
+  // Events of strings outside the Bloom classes, which the filter must drop. Each names
+  // a list of rules, so an event let through would fire them.
+  std::vector<Loaded> listed;
+  for (const Loaded& string : loaded_[bank])
+    if (string.count > 0 && string.lo == 0 && string.hi == 16383) listed.push_back(string);
+  for (int n = 0; n < foreign_per_packet && !listed.empty(); ++n) {
+    const Loaded& string = listed[rng_() % listed.size()];
+    Event event{std::uniform_int_distribution<uint32_t>(kBloomStrings, (1u << kStringIdW) - 1)(rng_),
+                uint32_t(rng_() % std::max<size_t>(1, stream.size())), string.pointer,
+                string.count, 0, 16383};
+    const int port = int(rng_() % kVerifiedEvents);
+    auto free_port = [&](const VerifiedBeat& beat) {
+      for (const auto& placed : beat.events)
+        if (placed.first == port) return false;
+      return true;
+    };
+    size_t at = first_beat + (verified_q_.size() > first_beat
+                                  ? rng_() % (verified_q_.size() - first_beat) : 0);
+    if (at < verified_q_.size() && free_port(verified_q_[at])) {
+      verified_q_[at].events.push_back({port, event});
+    } else {
+      VerifiedBeat beat;
+      beat.pkt_num = result.pkt_num;
+      beat.bank = bank;
+      beat.seq = order;
+      beat.after_short_ends = verified_release;
+      beat.events.push_back({port, event});
+      verified_q_.push_back(beat);
+    }
+    foreign_sent++;
+  }
+
   VerifiedBeat vend;
   vend.is_end = true;
   vend.bank = int(rng_() & 1);
@@ -693,6 +868,10 @@ thr::RuleSet directed_set() {
       {text("tailspan1"), 0, kAny},            // 7
       {text("tailspan1"), 20, 40},             // 8
       {text("ab"), 3, 8},                      // 9
+      {text("unruled"), 0, kAny},              // 10
+      {text("~"), 0, kAny},                    // 11
+      {text("edgecase"), kAny, kAny},          // 12
+      {text("~~"), 0, kAny},                   // 13
   };
   auto rule = [&](uint32_t id, uint32_t cls, std::vector<uint32_t> strings) {
     thr::RuleSpec spec{id, cls, {}};
@@ -712,7 +891,33 @@ thr::RuleSet directed_set() {
   rule(16, 1, {2});
   rule(17, 0, {9});
   rule(18, 0, {0, 1});
+  rule(19, 0, {12});
+  rule(20, 0, {13, 2});
   rule(uint32_t(kBuild.rules - 1), 0, {3, 1});
+  return set;
+}
+
+// The same strings with other bounds in each bank, and slot windows equal to the bounds
+thr::RuleSet bounds_set(int variant) {
+  thr::RuleSet set = base_set();
+  const uint32_t kAny = 16383;
+  if (variant == 0)
+    set.strings = {{text("hello"), 0, 20}, {text("zz"), 0, 10}, {text("worldwide"), 0, kAny},
+                   {text("#"), 5, 30}};
+  else
+    set.strings = {{text("hello"), 30, 60}, {text("zz"), 20, 40}, {text("worldwide"), kAny, kAny},
+                   {text("#"), 0, kAny}};
+  auto rule = [&](uint32_t id, std::vector<uint32_t> strings) {
+    thr::RuleSpec spec{id, 0, {}};
+    for (uint32_t s : strings) spec.slots.push_back({s, set.strings[s].lo, set.strings[s].hi});
+    set.rules.push_back(spec);
+  };
+  rule(0, {0});
+  rule(1, {1});
+  rule(2, {2});
+  rule(3, {0, 1});
+  rule(4, {3, 0});
+  rule(7, {3});
   return set;
 }
 
@@ -797,9 +1002,12 @@ size_t payload_of(size_t frame_len) { return frame_len - 14 - 20 - 8; }
 
 struct Figure {
   std::string name;
+  size_t frame_len;
   double cycles_per_packet;
   double beats_per_packet;
   double transfers_per_packet;
+  double words_per_cycle;
+  double updates_per_cycle;
 };
 
 // Cycles between verdicts over the packets after the first tenth, and the short-stream
@@ -809,6 +1017,7 @@ Figure measure(Bench& bench, const std::string& name, size_t frame_len, int pack
   bench.dense_short = true;
   bench.verdict_cycles.clear();
   const uint64_t transfers = bench.short_transfers;
+  const size_t first_walk = bench.walks.size();
   for (int n = 0; n < packets; ++n)
     bench.send(random_bytes(bench.rng_, payload_of(frame_len)), false, 0, 1000);
   bench.drain(name.c_str());
@@ -816,19 +1025,30 @@ Figure measure(Bench& bench, const std::string& name, size_t frame_len, int pack
   const size_t skip = at.size() / 10;
   Figure figure;
   figure.name = name + ", " + std::to_string(frame_len) + "-byte frames";
+  figure.frame_len = frame_len;
   figure.cycles_per_packet = double(at.back() - at[skip]) / double(at.size() - 1 - skip);
   figure.beats_per_packet = std::ceil(double(frame_len) / kBuild.beat_bytes);
   figure.transfers_per_packet = double(bench.short_transfers - transfers) / packets;
+
+  // Walk of the packets whose verdicts fall in the measured span
+  Walk walked;
+  for (size_t n = first_walk + skip + 1; n < bench.walks.size(); ++n) {
+    walked.words += bench.walks[n].words;
+    walked.updates += bench.walks[n].updates;
+  }
+  figure.words_per_cycle = double(walked.words) / double(at.back() - at[skip]);
+  figure.updates_per_cycle = double(walked.updates) / double(at.back() - at[skip]);
   bench.dense_short = false;
-  std::printf("%s: %.2f cycles per packet, %.0f beats, %.2f short transfers\n",
+  std::printf("%s: %.2f cycles per packet, %.0f beats, %.2f short transfers, "
+              "%.2f rule-list words and %.2f scoreboard updates per cycle\n",
               figure.name.c_str(), figure.cycles_per_packet, figure.beats_per_packet,
-              figure.transfers_per_packet);
+              figure.transfers_per_packet, figure.words_per_cycle, figure.updates_per_cycle);
   return figure;
 }
 
 // Frame sizes of the throughput target and the packets measured at each
 const std::vector<std::pair<size_t, int>> kFrames = {
-    {64, 150}, {128, 150}, {256, 150}, {512, 150}, {1514, 60}, {9000, 10}};
+    {64, 150}, {128, 150}, {192, 150}, {256, 150}, {512, 150}, {1514, 60}, {9000, 10}};
 
 }  // namespace
 
@@ -845,9 +1065,13 @@ int main(int argc, char** argv) {
   std::vector<Figure> figures;
 
   // Directed cases in bank 0, full tables in bank 1
-  std::printf("loading directed tables into bank 0\n");
-  if (!bench.load(directed_set(), 0)) return 1;
+  std::printf("loading directed tables into bank 0, the list of Q wrapping\n");
+  if (!bench.load(directed_set(), 0, 0)) return 1;
   bench.readback(0, 30);
+  std::printf("string table commands refused\n");
+  bench.refuse_string_table(0);
+  bench.refuse_string_table(1);
+  bench.readback(0, 10);
   std::printf("loading full tables into bank 1\n");
   std::mt19937_64 table_rng(seed * 7 + 1);
   thr::RuleSet full = thr::full_rule_set(kBuild, table_rng);
@@ -872,6 +1096,10 @@ int main(int argc, char** argv) {
     many.insert(many.end(), part.begin(), part.end());
   }
   bench.send(join({many, text("Q")}), false, 0, 1);
+
+  // Empty lists, a lower bound of 16,383 and strings without rules
+  bench.send(join({text("unruled ~ edgecase ~~ hello"), filler(30), text("edgecase")}), false, 0, 1);
+  bench.send(join({text("~~Q~"), filler(100), text("unruled")}), false, 0, 1);
 
   // A match that began in the carried tail
   bench.send(filler(4), true, 1000, 2, 0x02);
@@ -1030,7 +1258,39 @@ int main(int argc, char** argv) {
   }
   bench.drain("every offset");
   bench.short_lag = 0;
-  if (!bench.load(directed_set(), 0)) return 1;
+  if (!bench.load(directed_set(), 0, 0)) return 1;
+
+  // Events of IDs at or above BLOOM_STRINGS on the verified stream, on payload that holds
+  // no string. Each names the list of a string without bounds, whose rules would fire.
+  // The filter's input assertion a_bloom_ids states that the verifier never sends such
+  // IDs, so assertions are off while these packets pass.
+  std::printf("IDs at or above BLOOM_STRINGS dropped\n");
+  bench.swap_to(0);
+  bench.assertions(false);
+  bench.foreign_per_packet = 3;
+  for (int n = 0; n < 60; ++n) bench.send(filler(20 + n * 7), false, 0, 1);
+  bench.drain("foreign IDs");
+  bench.foreign_per_packet = 0;
+  bench.assertions(true);
+  std::printf("  %" PRIu64 " events of foreign IDs sent\n", bench.foreign_sent);
+  bench.check(bench.foreign_sent >= 60, "too few events of foreign IDs");
+
+  // Bounds that differ between the banks, packets of both in flight across each swap
+  std::printf("bounds differing between the banks\n");
+  if (!bench.load(bounds_set(0), 0, 1) || !bench.load(bounds_set(1), 1, 0)) return 1;
+  for (int n = 0; n < 160; ++n) {
+    bench.swap_to(n % 2 == 0 || n % 7 == 0 ? 0 : 1);
+    std::vector<uint8_t> payload;
+    for (int part = 0; part < 6; ++part) {
+      size_t gap = std::uniform_int_distribution<size_t>(0, 14)(bench.rng_);
+      const char* pieces[4] = {"hello", "zz", "worldwide", "#"};
+      payload = join({payload, filler(gap), text(pieces[bench.rng_() % 4])});
+    }
+    bench.send(payload, false, 0, 1);
+  }
+  bench.drain("bounds per bank");
+
+  if (!bench.load(full, 1)) return 1;
 
   // Full tables on random payload
   std::printf("full tables, random payload\n");
@@ -1055,6 +1315,13 @@ int main(int argc, char** argv) {
   bench.swap_to(0);
   for (const auto& [frame, packets] : kFrames)
     figures.push_back(measure(bench, "one-byte short table", frame, packets));
+  // The same table with every transfer full, which leaves the correlator as the only bound
+  std::printf("one-byte short table, full transfers\n");
+  std::vector<Figure> capacity;
+  bench.full_transfers = true;
+  for (const auto& [frame, packets] : kFrames)
+    if (frame <= 512) capacity.push_back(measure(bench, "one-byte, full transfers", frame, packets));
+  bench.full_transfers = false;
 
   // Worst spread of rules over columns
   std::printf("worst column spread\n");
@@ -1065,6 +1332,25 @@ int main(int argc, char** argv) {
     for (int n = 0; n < 40; ++n) bench.send(random_bytes(bench.rng_, 300), false, 0, 1);
     bench.drain("worst spread");
   }
+
+  // Walk rates of the Performance section's frame sizes
+  std::printf("rule-list walk:\n");
+  for (const auto* list : {&figures, &capacity})
+    for (const Figure& figure : *list)
+      if (figure.frame_len >= 128 && figure.frame_len <= 512)
+        std::printf("  %-45s %6.2f rule-list words, %6.2f scoreboard updates per cycle\n",
+                    figure.name.c_str(), figure.words_per_cycle, figure.updates_per_cycle);
+
+  // Capacity against the frame's beats, reported but not checked, because the matcher
+  // never fills every transfer
+  std::printf("capacity:\n");
+  for (const Figure& figure : capacity)
+    std::printf("  %-45s %8.2f cycles per packet (%.0f beats) %s\n", figure.name.c_str(),
+                figure.cycles_per_packet, figure.beats_per_packet,
+                figure.cycles_per_packet <= figure.beats_per_packet ? "within the beats"
+                                                                    : "above the beats");
+  std::printf("  %" PRIu64 " loaded lists ran past the last rule-list word\n", bench.wrapped_lists);
+  bench.check(bench.wrapped_lists > 0, "no list ran past the last rule-list word");
 
   // Every figure against one beat a cycle. Where the short stream itself needs more
   // transfers than the frame has beats, the miss is the stream's and stays listed as a

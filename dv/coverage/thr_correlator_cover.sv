@@ -16,6 +16,10 @@ module thr_correlator_cover
   logic overlapping;
   logic repeated;
   logic short_one_group;
+  logic list_wraps;
+  logic list_empty;
+  logic foreign_id;
+  logic bounds_exceeded;
 
   // Find two confirmed strings of one cycle that end one to three bytes apart. Every
   // confirmed string is at least four bytes long, so the two share bytes.
@@ -24,8 +28,9 @@ module thr_correlator_cover
     for (int a = 0; a < VERIFIED_EVENTS_PER_BEAT; a++) begin
       for (int b = 0; b < VERIFIED_EVENTS_PER_BEAT; b++) begin
         if (i_beat.valid[a] && i_beat.valid[b]
-            && i_beat.events[b].end_pos > i_beat.events[a].end_pos
-            && i_beat.events[b].end_pos - i_beat.events[a].end_pos < POS_W'(4)) begin
+            && i_beat.events[b].event_data.end_pos > i_beat.events[a].event_data.end_pos
+            && i_beat.events[b].event_data.end_pos - i_beat.events[a].event_data.end_pos
+               < POS_W'(4)) begin
           overlapping = 1'b1;
         end
       end
@@ -41,7 +46,7 @@ module thr_correlator_cover
     for (int a = 0; a < VERIFIED_EVENTS_PER_BEAT; a++) begin
       for (int b = a + 1; b < VERIFIED_EVENTS_PER_BEAT; b++) begin
         if (i_beat.valid[a] && i_beat.valid[b]
-            && i_beat.events[a].string_id == i_beat.events[b].string_id) begin
+            && i_beat.events[a].event_data.string_id == i_beat.events[b].event_data.string_id) begin
           repeated = 1'b1;
         end
       end
@@ -65,6 +70,49 @@ module thr_correlator_cover
 
   c_short_transfer_one_group :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_short_push && short_one_group);
+
+  // Find lists that run past the last rule-list word, empty lists, IDs outside the Bloom
+  // classes and events beyond the bounds they carry
+  always_comb begin
+    list_wraps      = 1'b0;
+    list_empty      = 1'b0;
+    foreign_id      = 1'b0;
+    bounds_exceeded = 1'b0;
+    for (int a = 0; a < VERIFIED_EVENTS_PER_BEAT; a++) begin
+      if (i_beat.valid[a]) begin
+        list_wraps = list_wraps || 32'(i_beat.events[a].event_data.list.pointer)
+            + 32'(i_beat.events[a].event_data.list.count) > RULE_LIST_WORDS;
+        list_empty = list_empty || i_beat.events[a].event_data.list.count == '0;
+        foreign_id = foreign_id
+            || 32'(i_beat.events[a].event_data.string_id) >= BLOOM_CLASSES * CLASS_STRINGS;
+        bounds_exceeded = bounds_exceeded
+            || i_beat.events[a].event_data.end_pos < i_beat.events[a].bounds.lo
+            || i_beat.events[a].event_data.end_pos > i_beat.events[a].bounds.hi;
+      end
+    end
+    for (int k = 0; k < SHORT_EVENTS_PER_BEAT; k++) begin
+      if (i_short.valid[k]) begin
+        list_wraps = list_wraps || 32'(i_short.events[k].list.pointer)
+            + 32'(i_short.events[k].list.count) > RULE_LIST_WORDS;
+      end
+    end
+  end
+
+  c_list_wraps :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) (i_events || i_short_push) && list_wraps);
+
+  c_list_empty :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_events && list_empty);
+
+  c_string_id_outside_bloom :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_events && foreign_id);
+
+  c_event_outside_bounds :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_events && bounds_exceeded);
+
+  c_short_transfer_full :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_short_push && !i_short.is_end && &i_short.valid);
 
   c_verdict_overflow :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_verdict && i_flags.overflow);

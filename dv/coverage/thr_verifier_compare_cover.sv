@@ -4,19 +4,27 @@ module thr_verifier_compare_cover
   import thr_pkg::*;
   import thr_verifier_pkg::*;
 (
-    input logic                                                i_clk,
-    input logic                                                i_rst_n,
-    input logic                                                i_valid,
-    input logic                                                i_last,
-    input logic         [        STEP_W-1:0]                   i_step,
-    input logic         [BUCKET_ENTRIES-1:0]                   i_match,
-    input entry_head_t  [BUCKET_ENTRIES-1:0]                   i_heads,
-    input logic signed  [BUCKET_ENTRIES-1:0][       START_W:0] i_end
+    input logic                                                 i_clk,
+    input logic                                                 i_rst_n,
+    input logic                                                 i_valid,
+    input logic                                                 i_last,
+    input logic        [        STEP_W-1:0]                     i_step,
+    input logic        [BUCKET_ENTRIES-1:0]                     i_match,
+    input entry_head_t [BUCKET_ENTRIES-1:0]                     i_heads,
+    input logic signed [BUCKET_ENTRIES-1:0][         START_W:0] i_end,
+    input logic        [BUCKET_ENTRIES-1:0]                     i_loads,
+    input logic        [BUCKET_ENTRIES-1:0][COMPARE_GROUPS-1:0] i_group,
+    input logic        [BUCKET_ENTRIES-1:0]                     i_bounds,
+    input logic        [BUCKET_ENTRIES-1:0]                     i_window,
+    input logic                                                 i_link
 );
 
   logic [$clog2(BUCKET_ENTRIES+1)-1:0] confirmed;
   logic crosses_segment;
   logic crosses_segment_and_beat;
+  logic [BUCKET_ENTRIES-1:0] unloaded_equal;
+  logic loaded_window;
+  logic unloaded_window;
 
   // Find confirmed strings that start in the carried tail
   always_comb begin
@@ -31,6 +39,17 @@ module thr_verifier_compare_cover
         crosses_segment = 1'b1;
         crosses_segment_and_beat |= i_end[e] >= (START_W + 1)'(BEAT_BYTES);
       end
+    end
+  end
+
+  // Find entries outside their class's ranges that would otherwise confirm or lead the walk
+  always_comb begin
+    loaded_window   = 1'b0;
+    unloaded_window = 1'b0;
+    for (int e = 0; e < BUCKET_ENTRIES; e++) begin
+      unloaded_equal[e] = i_heads[e].valid && !i_loads[e] && (&i_group[e]) && i_bounds[e];
+      loaded_window |= i_heads[e].valid && i_loads[e] && i_window[e];
+      unloaded_window |= i_heads[e].valid && !i_loads[e] && i_window[e];
     end
   end
 
@@ -74,15 +93,28 @@ module thr_verifier_compare_cover
   c_string_crosses_segment_and_beat :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_valid && crosses_segment_and_beat);
 
+  c_entry_outside_class_equal :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_valid && unloaded_equal != '0);
+
+  // Only entries that load nothing hold the window, and the walk still takes the link
+  c_link_past_entries_outside_class :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_valid && i_link && unloaded_window && !loaded_window && !i_last);
+
 endmodule
 
 bind thr_verifier_compare thr_verifier_compare_cover u_cover (
-    .i_clk  (i_clk),
-    .i_rst_n(i_rst_n),
-    .i_valid(cmp_valid_r),
-    .i_last (cmp_last_r),
-    .i_step (cmp_step_r),
-    .i_match(o_result.valid),
-    .i_heads(cmp_heads_r),
-    .i_end  (cmp_end_r)
+    .i_clk   (i_clk),
+    .i_rst_n (i_rst_n),
+    .i_valid (cmp_valid_r),
+    .i_last  (cmp_last_r),
+    .i_step  (cmp_step_r),
+    .i_match (o_result.valid),
+    .i_heads (cmp_heads_r),
+    .i_end   (cmp_end_r),
+    .i_loads (cmp_loads_r),
+    .i_group (cmp_group_r),
+    .i_bounds(cmp_bounds_r),
+    .i_window(cmp_window_r),
+    .i_link  (cmp_link_r)
 );

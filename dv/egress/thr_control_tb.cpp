@@ -26,6 +26,9 @@ const thr::Build kBuild = thr::Build::selected();
 // Event slots of one verifier lane in a confirmed-event beat
 constexpr int kLaneEvents = 5;
 
+// Short events of one transfer from the matcher
+const int kShortEvents = kBuild.small ? 4 : 8;
+
 // Register map
 const uint16_t kId = 0x000;
 const uint16_t kVersion = 0x004;
@@ -44,7 +47,7 @@ const uint16_t kTableStatus = 0x04C;
 const uint16_t kTableData = 0x080;
 const uint16_t kCounterFirst = 0x100;
 const uint16_t kCounterLast = 0x1B4;
-const int kTableWords = 18;
+const int kTableWords = 19;
 
 // Field values
 const uint32_t kIdValue = 0x54485231;
@@ -83,7 +86,6 @@ int spec_depth(int table) {
   if (table >= 0x30 && table <= 0x32) return kBuild.buckets;
   if (table >= 0x34 && table <= 0x36) return kBuild.buckets * 5;
   if (table >= 0x38 && table <= 0x3A) return kBuild.buckets;
-  if (table == 0x40) return kBuild.strings();
   if (table == 0x41) return kBuild.rule_list_words;
   if (table == 0x42) return kBuild.rules;
   return 0;
@@ -556,8 +558,8 @@ void test_access_types(Bench& bench, Image& image) {
     const Response response = bench.read(addr);
     bench.check(response.resp == kSlverr, "read of write-only 0x" + std::to_string(addr));
   }
-  const uint16_t unmapped[] = {0x00C, 0x014, 0x02C, 0x034, 0x03C, 0x050, 0x07C, 0x0C8, 0x0FC,
-                               0x1B8, 0x200, 0x8000, 0xFFFC, 0x011, 0x082, 0x0C7};
+  const uint16_t unmapped[] = {0x00C, 0x014, 0x02C, 0x034, 0x03C, 0x050, 0x07C, 0x0CC, 0x0FC,
+                               0x1B8, 0x200, 0x8000, 0xFFFC, 0x011, 0x082, 0x0C7, 0x0CB};
   for (uint16_t addr : unmapped) {
     bench.check(bench.write(addr, bench.random_word()).resp == kSlverr,
                 "write to unmapped 0x" + std::to_string(addr));
@@ -632,7 +634,7 @@ void refused_command(Bench& bench, int table, int index, uint32_t command, const
 
 void test_table_commands(Bench& bench, Image& image) {
   const int tables[] = {0x01, 0x02, 0x03, 0x10, 0x11, 0x20, 0x25, 0x2B, 0x30, 0x32, 0x34,
-                        0x36, 0x38, 0x3A, 0x40, 0x41, 0x42};
+                        0x35, 0x36, 0x38, 0x3A, 0x41, 0x42};
   for (int table : tables) {
     const int depth = spec_depth(table);
     const int last = depth - 1;
@@ -644,9 +646,40 @@ void test_table_commands(Bench& bench, Image& image) {
     refused_command(bench, table, 0xFFFF, 2, "index 0xFFFF of table " + std::to_string(table));
     table_command(bench, image, table, 0, true);
   }
-  const int unknown[] = {0x00, 0x04, 0x0F, 0x12, 0x1F, 0x2C, 0x2F, 0x33, 0x37, 0x3B, 0x3F, 0x43, 0xFF};
+  const int unknown[] = {0x00, 0x04, 0x0F, 0x12, 0x1F, 0x2C, 0x2F, 0x33, 0x37, 0x3B, 0x3F, 0x40, 0x43, 0xFF};
   for (int table : unknown) {
     refused_command(bench, table, 0, 1, "unknown table " + std::to_string(table));
+  }
+
+  // Selector 0x40 names no table, so it is refused at any index and for reads too
+  for (int index : {1, 783, 3135}) {
+    refused_command(bench, 0x40, index, 1, "write of table 0x40 index " + std::to_string(index));
+    refused_command(bench, 0x40, index, 2, "read of table 0x40 index " + std::to_string(index));
+  }
+
+  // Only word 18 set, written and read back, so a data path one word short shows
+  for (int table : {0x34, 0x35, 0x36}) {
+    const int index = bench.random(0, spec_depth(table) - 1);
+    bench.write(kTableSel, uint32_t(table));
+    bench.write(kTableIndex, uint32_t(index));
+    image.table_sel = uint32_t(table);
+    image.table_index = uint32_t(index);
+    for (int word = 0; word < kTableWords; ++word) {
+      image.data[word] = word == kTableWords - 1 ? bench.random_word() | 1u : 0;
+      bench.write(uint16_t(kTableData + 4 * word), image.data[word]);
+    }
+    const size_t before = bench.requests.size();
+    bench.check(bench.write(kTableCmd, 1).resp == kOkay, "write with only TABLE_DATA18 set answered an error");
+    bench.check(bench.requests.size() == before + 1, "write with only TABLE_DATA18 set issued no request");
+    if (bench.requests.size() == before + 1) {
+      const TableRequest& request = bench.requests.back();
+      for (int word = 0; word < kTableWords; ++word) {
+        bench.expect(request.data[word], image.data[word],
+                     "table " + std::to_string(table) + " request word " + std::to_string(word) + " with only W18 set");
+      }
+      bench.check(request.index == index && request.table == table, "request fields with only W18 set");
+    }
+    table_command(bench, image, table, index, false);
   }
   const uint32_t commands[] = {0, 3, 4, 0x101, 0xFFFFFFFF};
   for (uint32_t command : commands) {
@@ -658,9 +691,9 @@ void test_table_commands(Bench& bench, Image& image) {
 
 void test_table_timeout(Bench& bench, Image& image) {
   bench.ack_never = true;
-  bench.write(kTableSel, 0x40);
+  bench.write(kTableSel, 0x35);
   bench.write(kTableIndex, 3);
-  image.table_sel = 0x40;
+  image.table_sel = 0x35;
   image.table_index = 3;
   const size_t before = bench.requests.size();
   const Response response = bench.write(kTableCmd, 1);
@@ -674,7 +707,7 @@ void test_table_timeout(Bench& bench, Image& image) {
   }
   bench.check(bench.read(kErrStatus).data & kErrTableCmd, "time-out ERR_STATUS.TABLE_CMD");
   bench.write(kErrStatus, 0xFFFFFFFF);
-  table_command(bench, image, 0x40, 3, false);
+  table_command(bench, image, 0x35, 3, false);
 }
 
 void test_ordering(Bench& bench, Image& image) {
@@ -881,7 +914,7 @@ void test_counters(Bench& bench) {
     events.verdict = uint64_t(bench.random_word()) << 32 | bench.random_word();
     events.bytes = events.leave || bench.random(0, 1) ? uint32_t(bench.random(1, kBuild.beat_bytes)) : 0;
     for (auto& count : events.candidates) count = uint32_t(bench.random(0, kBuild.lanes));
-    events.short_events = uint32_t(bench.random(0, 4));
+    events.short_events = uint32_t(bench.random(0, kShortEvents));
     events.confirmed = uint32_t(bench.random(0, kLaneEvents * kBuild.lanes));
     events.hit = bench.random(0, 1);
     events.miss = !events.hit && bench.random(0, 1);

@@ -34,7 +34,8 @@ const int kLanes = kBuild.lanes;
 const int kEntryW = kBuild.small ? 7 : 9;
 const int kCountW = kBuild.small ? 5 : 6;
 const int kStringIdW = kBuild.small ? 10 : 12;
-const int kShortSlots = 4;
+const int kShortSlots = kBuild.small ? 4 : 8;
+const int kListW = kBuild.small ? 11 : 13;
 const int kCacheEntries = kBuild.cache_entries;
 const int kHashW = kBuild.bloom_hash_w;
 const int kWindow[3] = {4, 8, 16};
@@ -99,6 +100,7 @@ struct Bank {
   std::vector<uint32_t> bloom[3][4];
   uint32_t short_w0[64] = {};
   uint32_t short_w1[64] = {};
+  uint32_t short_w2[64] = {};
 
   Bank() {
     for (auto& cls : bloom)
@@ -121,6 +123,14 @@ struct Bank {
     return true;
   }
 };
+
+// Short event: string ID, end position, rule-list pointer and word count
+using ShortEvent = std::tuple<int, int, int, int>;
+
+// Rule list of a short entry as the matcher keeps it, the pointer cut to the rule-list width
+std::pair<int, int> short_list(uint32_t w2) {
+  return {(int)(w2 & (kBuild.rule_list_words - 1)), (int)((w2 >> 16) & 0x1fff)};
+}
 
 // One packet and what the matcher must produce for it
 struct Candidate {
@@ -150,12 +160,12 @@ struct Packet {
   bool split_last = false;
   std::vector<uint8_t> payload;
 
-  std::set<std::pair<int, int>> short_expected;  // string ID, end position
+  std::set<ShortEvent> short_expected;
   std::vector<Candidate> cand_expected;
   bool writes = false;
   TailRec write_expected;
 
-  std::set<std::pair<int, int>> short_got;
+  std::set<ShortEvent> short_got;
   std::vector<Candidate> cand_got;
   bool short_end = false;
   bool cand_end = false;
@@ -202,6 +212,7 @@ void expect_packet(Packet& pkt, const Bank& bank, std::vector<TailRec>& tails) {
   // Short strings: first hit at or after LO, reported when at or below HI
   for (int e = 0; e < kBuild.short_entries; e++) {
     uint32_t w0 = bank.short_w0[e], w1 = bank.short_w1[e];
+    auto [pointer, count] = short_list(bank.short_w2[e]);
     int len = (w0 >> 24) & 3;
     int lo = w1 & 0x3fff, hi = (w1 >> 16) & 0x3fff;
     if (len == 0) continue;
@@ -210,7 +221,7 @@ void expect_packet(Packet& pkt, const Bank& bank, std::vector<TailRec>& tails) {
       bool match = true;
       for (int j = 0; j < len; j++) match &= at(end - len + 1 + j) == ((w0 >> (8 * j)) & 0xff);
       if (match) {
-        if (end <= hi) pkt.short_expected.insert({kBuild.short_id_base() + e, end});
+        if (end <= hi) pkt.short_expected.insert({kBuild.short_id_base() + e, end, pointer, count});
         break;
       }
     }
@@ -343,6 +354,7 @@ class Bench {
       else if (id == thr::kTableShort) {
         banks_[bank].short_w0[entry.index] = entry.words[0];
         banks_[bank].short_w1[entry.index] = entry.words[1];
+        banks_[bank].short_w2[entry.index] = entry.words[2];
       } else if (id >= 0x20 && id < 0x2c) {
         banks_[bank].bloom[(id - 0x20) / 4][(id - 0x20) % 4][entry.index] = entry.words[0];
       } else continue;
@@ -360,10 +372,7 @@ class Bench {
         entry.index = rng_() % 896;
         entry.words[0] = banks_[bank].seeds[entry.index];
       } else if (pick == 1) {
-        entry.table = thr::kTableShort;
-        entry.index = rng_() % kBuild.short_entries;
-        entry.words[0] = banks_[bank].short_w0[entry.index];
-        entry.words[1] = banks_[bank].short_w1[entry.index];
+        entry = short_entry(bank, rng_() % kBuild.short_entries);
       } else {
         int table = rng_() % 12;
         entry.table = 0x20 + table;
@@ -372,6 +381,23 @@ class Bench {
       }
       table_queue_.push_back({false, bank, entry});
     }
+  }
+
+  // Read every short entry of a bank back
+  void queue_short_readback(int bank) {
+    for (int index = 0; index < kBuild.short_entries; index++) table_queue_.push_back({false, bank, short_entry(bank, index)});
+  }
+
+  // Short entry as a read returns it, the pointer cut to the rule-list width
+  thr::TableEntry short_entry(int bank, int index) const {
+    thr::TableEntry entry{};
+    entry.table = thr::kTableShort;
+    entry.index = index;
+    entry.words[0] = banks_[bank].short_w0[index];
+    entry.words[1] = banks_[bank].short_w1[index];
+    auto [pointer, count] = short_list(banks_[bank].short_w2[index]);
+    entry.words[2] = (uint32_t)pointer | (uint32_t)count << 16;
+    return entry;
   }
 
   const Bank& bank(int index) const { return banks_[index]; }
@@ -440,6 +466,9 @@ class Bench {
   uint64_t last_beat_cycle = 0;
   uint64_t cand_class[3] = {0, 0, 0};
   uint64_t offsets_class[3] = {0, 0, 0};
+  uint64_t short_events_bank[2] = {0, 0};
+  uint64_t short_lists_nonzero = 0;
+  uint64_t table_reads = 0;
 
   double beat_span() const { return (double)(last_beat_cycle - first_beat_cycle + 1); }
 
@@ -517,12 +546,13 @@ class Bench {
     if (!table_busy_ && !table_queue_.empty() && !bank_busy(table_queue_.front().bank)) {
       const TableWrite& cmd = table_queue_.front();
       uint32_t* w = &d.i_table_req[0];
-      for (int i = 0; i < 19; i++) w[i] = 0;
-      for (int i = 0; i < 18; i++) put_bits(w, 32 * i, 32, cmd.write ? cmd.entry.words[i] : 0);
-      put_bits(w, 576, 16, cmd.entry.index);
-      put_bits(w, 592, 8, cmd.entry.table);
-      put_bits(w, 600, 1, cmd.bank);
-      put_bits(w, 601, 1, cmd.write);
+      const int data_w = 32 * thr::kTableWords;
+      for (int i = 0; i <= thr::kTableWords; i++) w[i] = 0;
+      for (int i = 0; i < thr::kTableWords; i++) put_bits(w, 32 * i, 32, cmd.write ? cmd.entry.words[i] : 0);
+      put_bits(w, data_w, 16, cmd.entry.index);
+      put_bits(w, data_w + 16, 8, cmd.entry.table);
+      put_bits(w, data_w + 24, 1, cmd.bank);
+      put_bits(w, data_w + 25, 1, cmd.write);
       d.i_table_req_valid = 1;
       table_busy_ = true;
       table_wait_ = 0;
@@ -609,13 +639,19 @@ class Bench {
         table_done_++;
         int kind = table_cmd_.entry.table == thr::kTableH3Seed ? 0 : table_cmd_.entry.table == thr::kTableShort ? 1 : 2;
         coverage.ack_wait[kind] = std::max<uint64_t>(coverage.ack_wait[kind], table_wait_);
+        // Compare every word, which is zero beyond those the table uses
         if (!table_cmd_.write) {
           checks_++;
-          uint32_t w0 = (uint32_t)get_bits(&d.o_table_rdata[0], 0, 32);
-          uint32_t w1 = (uint32_t)get_bits(&d.o_table_rdata[0], 32, 32);
-          if (w0 != table_cmd_.entry.words[0] || w1 != table_cmd_.entry.words[1])
-            fail("table read " + std::to_string(table_cmd_.entry.table) + "/" +
-                 std::to_string(table_cmd_.entry.index));
+          table_reads++;
+          for (int i = 0; i < thr::kTableWords; i++) {
+            uint32_t word = (uint32_t)get_bits(&d.o_table_rdata[0], 32 * i, 32);
+            if (word == table_cmd_.entry.words[i]) continue;
+            char text[160];
+            snprintf(text, sizeof text, "table read %#x/%u bank %d: W%d %08x, expected %08x", table_cmd_.entry.table,
+                     table_cmd_.entry.index, table_cmd_.bank, i, word, table_cmd_.entry.words[i]);
+            fail(text);
+            break;
+          }
         }
       } else if (table_wait_ > 8) {
         fail("no table acknowledge");
@@ -645,7 +681,7 @@ class Bench {
   // The last events of a packet can share a transfer with its end marker, and then take
   // their bank from the end marker's generation
   void take_short(const uint32_t* w) {
-    int event_w = kStringIdW + 14;
+    int event_w = kStringIdW + 14 + 13 + kListW;
     int base = kShortSlots * event_w + kShortSlots;
     bool is_end = get_bits(w, base + 59, 1);
     int bank = is_end ? get_bits(w, base + 10, 1) : get_bits(w, base + 58, 1);
@@ -656,10 +692,15 @@ class Bench {
     int events = 0;
     for (int k = 0; k < kShortSlots; k++) {
       if (!get_bits(w, kShortSlots * event_w + k, 1)) continue;
-      int pos = get_bits(w, k * event_w, 14);
-      int id = get_bits(w, k * event_w + 14, kStringIdW);
-      if (!pkt->short_got.insert({id, pos}).second)
+      int at = k * event_w;
+      int pointer = get_bits(w, at, kListW);
+      int count = get_bits(w, at + kListW, 13);
+      int pos = get_bits(w, at + kListW + 13, 14);
+      int id = get_bits(w, at + kListW + 27, kStringIdW);
+      if (!pkt->short_got.insert({id, pos, pointer, count}).second)
         fail("packet " + std::to_string(pkt->pkt_num) + " short event repeated");
+      short_events_bank[pkt->gen & 1]++;
+      short_lists_nonzero += count != 0;
       events++;
     }
     if (!is_end && events == 0) fail("packet " + std::to_string(pkt->pkt_num) + " empty short transfer");
@@ -734,8 +775,19 @@ class Bench {
       Packet& pkt = packets_[first_open_++];
       checks_++;
       if (pkt.short_got != pkt.short_expected) {
-        fail("packet " + std::to_string(pkt.pkt_num) + " short events: got " +
-             std::to_string(pkt.short_got.size()) + ", expected " + std::to_string(pkt.short_expected.size()));
+        std::string text = "packet " + std::to_string(pkt.pkt_num) + " short events: got " +
+                           std::to_string(pkt.short_got.size()) + ", expected " +
+                           std::to_string(pkt.short_expected.size());
+        auto describe = [](const ShortEvent& event) {
+          auto [id, pos, pointer, count] = event;
+          return " " + std::to_string(id) + "@" + std::to_string(pos) + " list " + std::to_string(pointer) + "+" +
+                 std::to_string(count);
+        };
+        for (const ShortEvent& event : pkt.short_expected)
+          if (!pkt.short_got.count(event)) text += " missing" + describe(event);
+        for (const ShortEvent& event : pkt.short_got)
+          if (!pkt.short_expected.count(event)) text += " extra" + describe(event);
+        fail(text);
       }
       std::sort(pkt.cand_got.begin(), pkt.cand_got.end());
       if (pkt.cand_got != pkt.cand_expected) {
@@ -806,9 +858,32 @@ thr::RuleSet planted_rule_set(std::mt19937_64& rng, std::vector<std::vector<uint
   for (int i = 0; i < 8; i++) add(4 + rng() % 4, 0, 16383);
   for (int i = 0; i < 8; i++) add(8 + rng() % 8, 0, 16383);
   for (int i = 0; i < 8; i++) add(16 + rng() % 49, 0, 16383);
-  for (size_t i = 0; i < set.strings.size(); i++) set.rules.push_back({(uint32_t)i, 0, {{(uint32_t)i, 0, 16383}}});
+
+  // Name each string in one to nine rules, so rule lists differ in pointer and count
+  uint32_t rule_id = 0;
+  for (size_t i = 0; i < set.strings.size(); i++)
+    for (int n = 1 + rng() % 9; n > 0; n--) set.rules.push_back({rule_id++, 0, {{(uint32_t)i, 0, 16383}}});
   set.classes.push_back(thr::ClassSpec{});
   return set;
+}
+
+// Short entries written straight to a bank, with any pointer and count
+thr::TableImage random_short_image(std::mt19937_64& rng) {
+  thr::TableImage image;
+  for (int index = 0; index < kBuild.short_entries; index++) {
+    thr::TableEntry entry{};
+    entry.table = thr::kTableShort;
+    entry.index = index;
+    int len = rng() % 4;
+    for (int j = 0; j < len; j++) entry.words[0] |= (uint32_t)('a' + rng() % 4) << 8 * j;
+    entry.words[0] |= (uint32_t)len << 24;
+    uint32_t lo = rng() % 3 == 0 ? rng() % 60 : 0;
+    uint32_t hi = rng() % 3 == 0 ? lo + rng() % 200 : 16383;
+    entry.words[thr::kShortBoundsWord] = lo | hi << 16;
+    entry.words[thr::kShortListWord] = (uint32_t)(rng() & 0x1fff) | (uint32_t)(rng() & 0x1fff) << 16;
+    image.push_back(entry);
+  }
+  return image;
 }
 
 thr::TableImage make_image(const thr::RuleSet& set, std::mt19937_64& rng) {
@@ -994,6 +1069,101 @@ void run_flows(Result& result, uint64_t seed, int flows, int packets, int latenc
   report(result, "carrying flows", bench);
 }
 
+// Short entries of both banks written, read back and used across swaps, with rule lists
+// that differ per bank
+void run_short_swap(Result& result, uint64_t seed) {
+  announce("short lists across swaps", seed);
+  Bench bench(seed);
+  auto& rng = bench.rng();
+  random_paces(bench);
+  bench.reset();
+  auto traffic = [&](uint32_t gen, int packets) {
+    for (int i = 0; i < packets; i++) {
+      Packet pkt;
+      pkt.gen = gen;
+      pkt.parse_flags = rng() % 16;
+      pkt.split_last = rng() % 2;
+      pkt.payload = planted_payload(rng, pick_length(rng), {});
+      bench.send(pkt);
+    }
+  };
+
+  // Load planted tables into both banks, write random short entries over them and read them back
+  for (int bank = 0; bank < 2; bank++) {
+    std::vector<std::vector<uint8_t>> strings;
+    bench.queue_tables(bank, make_image(planted_rule_set(rng, strings), rng));
+    bench.queue_tables(bank, random_short_image(rng));
+  }
+  for (int bank = 0; bank < 2; bank++) bench.queue_short_readback(bank);
+  bench.drain();
+
+  // Run both generations at once, then rewrite bank 0 while bank 1 is in use
+  traffic(0, 150);
+  traffic(1, 150);
+  bench.queue_tables(0, random_short_image(rng));
+  bench.queue_short_readback(0);
+  traffic(1, 150);
+  bench.drain();
+
+  // Check that bank 1 kept its entries, then use the new bank 0
+  bench.queue_short_readback(1);
+  traffic(2, 150);
+  bench.queue_short_readback(0);
+  bench.drain();
+  printf("  short events with the lists of bank 0 %llu, bank 1 %llu, with a nonzero count %llu, table reads %llu\n",
+         (unsigned long long)bench.short_events_bank[0], (unsigned long long)bench.short_events_bank[1],
+         (unsigned long long)bench.short_lists_nonzero, (unsigned long long)bench.table_reads);
+  if (bench.short_events_bank[0] == 0 || bench.short_events_bank[1] == 0)
+    bench.fail("no short events in one of the banks");
+  if (bench.table_reads != 5u * kBuild.short_entries) bench.fail("short read-backs missing");
+  report(result, "short lists across swaps", bench);
+}
+
+// A short table of distinct one-byte strings on random payload behind 54 bytes of headers,
+// which must leave the matcher at one beat per cycle
+void run_one_byte(Result& result, uint64_t seed, int packets) {
+  announce("one-byte short table", seed);
+  Bench bench(seed);
+  auto& rng = bench.rng();
+  bench.reset();
+  thr::RuleSet set;
+  std::set<uint8_t> used;
+  while ((int)set.strings.size() < kBuild.short_entries) {
+    uint8_t byte = rng();
+    if (used.insert(byte).second) set.strings.push_back({{byte}, 0, 16383});
+  }
+  uint32_t rule_id = 0;
+  for (size_t i = 0; i < set.strings.size(); i++)
+    for (int n = 1 + rng() % 6; n > 0; n--) set.rules.push_back({rule_id++, 0, {{(uint32_t)i, 0, 16383}}});
+  set.classes.push_back(thr::ClassSpec{});
+  bench.queue_tables(0, make_image(set, rng));
+  bench.drain(2000000);
+
+  const int headers = 54;
+  for (int frame : {128, 192, 256, 512}) {
+    bench.payload_beats = 0;
+    uint64_t events_before = coverage.short_events;
+    uint64_t transfers_before = coverage.short_transfers;
+    for (int i = 0; i < packets; i++) {
+      Packet pkt;
+      pkt.payload = random_bytes(rng, frame - headers);
+      bench.send(pkt);
+    }
+    bench.drain();
+    double cycles = bench.beat_span();
+    double rate = bench.payload_beats / cycles;
+    double events = (double)(coverage.short_events - events_before);
+    double transfers = (double)(coverage.short_transfers - transfers_before);
+    printf("  %d-byte frames: %.3f beats per cycle (%llu beats over %.0f cycles), short events %.2f per packet, "
+           "%.2f per cycle, %.2f per frame cycle at %d bytes a cycle, %.2f per transfer\n",
+           frame, rate, (unsigned long long)bench.payload_beats, cycles, events / packets, events / cycles,
+           events / ((double)packets * frame / B), B, events / transfers);
+    fflush(stdout);
+    if (rate < 0.9995) bench.fail("short stream holds the matcher at " + std::to_string(frame) + "-byte frames");
+  }
+  report(result, "one-byte short table", bench);
+}
+
 // Full tables on random payload: rate of beats and of candidates
 void run_full(Result& result, uint64_t seed, uint64_t offsets) {
   announce("full tables", seed);
@@ -1151,6 +1321,8 @@ int main(int argc, char** argv) {
       [&] { run_traffic(result, "tails", seed * 100 + 2, 1500, 4, true, false); },
       [&] { run_traffic(result, "tails, many entries", seed * 100 + 3, 800, 64, true, false); },
       [&] { run_traffic(result, "swaps", seed * 100 + 4, 1500, 4, true, true); },
+      [&] { run_short_swap(result, seed * 100 + 10); },
+      [&] { run_one_byte(result, seed * 100 + 11, quick ? 500 : 2000); },
       [&] { run_flows(result, seed * 100 + 7, kCacheEntries, quick ? 1000 : 4000, 4); },
       [&] { run_all_hits(result, seed * 100 + 5); },
       [&] { run_tail_order(result, seed * 100 + 8); },

@@ -36,6 +36,7 @@ int index_bits(uint32_t entries) {
 bool table_shape(const Build& build, uint8_t table, uint32_t& entries, TableWords& mask) {
   mask.fill(0);
   const uint32_t window = 0x3FFFu | (0x3FFFu << 16);
+  const uint32_t list = low_mask(index_bits(build.rule_list_words)) | (0x1FFFu << 16);
 
   if (table == kTableAddress) {
     entries = build.addr_entries;
@@ -66,7 +67,8 @@ bool table_shape(const Build& build, uint8_t table, uint32_t& entries, TableWord
   if (table == kTableShort) {
     entries = build.short_entries;
     mask[0] = 0x03FFFFFFu;
-    mask[1] = window;
+    mask[kShortBoundsWord] = window;
+    mask[kShortListWord] = list;
     return true;
   }
   if (table >= kTableBloomBase && table < kTableBloomBase + 12) {
@@ -84,17 +86,13 @@ bool table_shape(const Build& build, uint8_t table, uint32_t& entries, TableWord
     mask[0] = 1u | (0x7Fu << 1) | (low_mask(index_bits(build.strings())) << 16);
     int kept = kSignatureBytesKept[table - kTableSigBase];
     for (int byte = 0; byte < kept; ++byte) mask[1 + byte / 4] |= 0xFFu << (8 * (byte % 4));
+    mask[kSigListWord] = list;
+    mask[kSigBoundsWord] = window;
     return true;
   }
   if (table >= kTableLinkBase && table < kTableLinkBase + 3) {
     entries = build.buckets;
     mask[0] = low_mask(build.bucket_w()) | (1u << 31);
-    return true;
-  }
-  if (table == kTableString) {
-    entries = build.strings();
-    mask[0] = low_mask(index_bits(build.rule_list_words)) | (0x1FFFu << 16);
-    mask[1] = window;
     return true;
   }
   if (table == kTableRuleList) {
@@ -505,14 +503,30 @@ struct LoadedString {
   std::vector<uint8_t> bytes;
   uint32_t lo;
   uint32_t hi;
+  uint32_t list_pointer;
+  uint32_t list_count;
 };
 
 // Strings derived from one bank, rebuilt after writes
 struct BankStrings {
   bool stale = true;
+  bool duplicate_ids = false;
   std::vector<LoadedString> strings;
+  std::map<uint32_t, uint32_t> by_id;  // index into strings
   std::array<std::vector<uint32_t>, 256> by_first_byte;
 };
+
+// Bounds word, W1 of a short entry and W18 of a signature entry
+void read_bounds(uint32_t word, LoadedString& loaded) {
+  loaded.lo = word & 0x3FFF;
+  loaded.hi = (word >> 16) & 0x3FFF;
+}
+
+// Rule-list word, W2 of a short entry and W17 of a signature entry
+void read_list(uint32_t word, LoadedString& loaded) {
+  loaded.list_pointer = word & 0x1FFF;
+  loaded.list_count = (word >> 16) & 0x1FFF;
+}
 
 // Bloom tables and H3 seeds of one generation, as its bank held them while it was in force
 struct GenerationTables {
@@ -657,6 +671,8 @@ void Model::State::derive(int bank_index) {
   BankStrings& out = derived[bank_index];
   const TableBank& bank = banks[bank_index];
   out.strings.clear();
+  out.by_id.clear();
+  out.duplicate_ids = false;
   seeds.assign(4 * 224, 0);
   for (uint32_t row = 0; row < seeds.size(); ++row) seeds[row] = bank.read(kTableH3Seed, row)[0];
   for (auto& list : out.by_first_byte) list.clear();
@@ -670,33 +686,45 @@ void Model::State::derive(int bank_index) {
     loaded.id = uint32_t(build.short_id_base() + entry);
     for (uint32_t byte = 0; byte < length; ++byte)
       loaded.bytes.push_back(uint8_t(words[0] >> (8 * byte)));
-    loaded.lo = words[1] & 0x3FFF;
-    loaded.hi = (words[1] >> 16) & 0x3FFF;
+    read_bounds(words[kShortBoundsWord], loaded);
+    read_list(words[kShortListWord], loaded);
     out.strings.push_back(loaded);
   }
 
-  // Signature entries that a candidate can reach
+  // Signature entries that a candidate can reach, whose ID and length lie in their class's ranges
+  std::set<uint32_t> valid_ids;
   for (int cls = 0; cls < 3; ++cls) {
+    const uint32_t first_id = uint32_t(cls * build.class_strings);
     for (int entry = 0; entry < int(kBucketEntries) * build.buckets; ++entry) {
       TableWords words = bank.read(uint8_t(kTableSigBase + cls), uint32_t(entry));
       if (!(words[0] & 1)) continue;
-      int length = int((words[0] >> 1) & 0x7F);
-      if (length < kBloomMinLength[cls] || length > kBloomMaxLength[cls]) continue;
       LoadedString loaded;
       loaded.id = (words[0] >> 16) & 0xFFF;
+      if (loaded.id < first_id || loaded.id >= first_id + uint32_t(build.class_strings)) continue;
+      int length = int((words[0] >> 1) & 0x7F);
+      if (length < kBloomMinLength[cls] || length > kBloomMaxLength[cls]) continue;
+      if (!valid_ids.insert(loaded.id).second) out.duplicate_ids = true;
       for (int byte = 0; byte < length; ++byte)
         loaded.bytes.push_back(uint8_t(words[1 + byte / 4] >> (8 * (byte % 4))));
       if (!bloom_hit(bank, cls, loaded.bytes.data())) continue;
       auto visited = chain(bank, cls, loaded.bytes.data());
       if (std::find(visited.begin(), visited.end(), uint32_t(entry) / kBucketEntries) == visited.end())
         continue;
-      TableWords bounds = bank.read(kTableString, loaded.id);
-      loaded.lo = bounds[1] & 0x3FFF;
-      loaded.hi = (bounds[1] >> 16) & 0x3FFF;
+      read_list(words[kSigListWord], loaded);
+      read_bounds(words[kSigBoundsWord], loaded);
       out.strings.push_back(loaded);
     }
   }
 
+  // Keep the first string of each ID. Two valid entries with one ID leave the bank's rules
+  // unspecified, so the choice is free, and the packets are marked instead.
+  std::vector<LoadedString> kept;
+  for (LoadedString& loaded : out.strings) {
+    if (out.by_id.count(loaded.id)) continue;
+    out.by_id[loaded.id] = uint32_t(kept.size());
+    kept.push_back(std::move(loaded));
+  }
+  out.strings = std::move(kept);
   for (uint32_t i = 0; i < out.strings.size(); ++i)
     out.by_first_byte[out.strings[i].bytes[0]].push_back(i);
   out.stale = false;
@@ -713,7 +741,7 @@ std::vector<std::pair<uint32_t, uint32_t>> Model::State::search(
   const long tail_len = long(tail.size());
   const long total = long(buffer.size());
 
-  // First end position at or after LO, per string entry
+  // First end position at or after LO, per string
   std::map<uint32_t, long> first_end;
   std::vector<bool> done(loaded.strings.size(), false);
   for (long start = 0; start < total; ++start) {
@@ -726,17 +754,14 @@ std::vector<std::pair<uint32_t, uint32_t>> Model::State::search(
       if (!std::equal(string.bytes.begin(), string.bytes.end(), buffer.begin() + start))
         continue;
       done[index] = true;
-      auto found = first_end.find(string.id);
-      if (found == first_end.end() || end < found->second) first_end[string.id] = end;
+      first_end[string.id] = end;
     }
   }
 
   // Keep events at or below HI
   std::vector<std::pair<uint32_t, uint32_t>> events;
   for (const auto& [id, end] : first_end) {
-    uint32_t hi = kUnlimited;
-    for (const LoadedString& string : loaded.strings)
-      if (string.id == id) hi = string.hi;
+    uint32_t hi = loaded.strings[loaded.by_id.at(id)].hi;
     if (hi == kUnlimited || end <= long(hi)) events.emplace_back(id, uint32_t(end));
   }
   return events;
@@ -747,15 +772,15 @@ std::vector<uint32_t> Model::State::fire(
     int bank_index, const std::vector<bool>& classes,
     const std::vector<std::pair<uint32_t, uint32_t>>& events) const {
   const TableBank& bank = banks[bank_index];
+  const BankStrings& loaded = derived[bank_index];
   const uint32_t list_words = uint32_t(build.rule_list_words);
   std::map<uint32_t, uint32_t> satisfied;
 
+  // Walk each event's list, wrapping past the last rule-list word
   for (const auto& [id, end] : events) {
-    TableWords string_entry = bank.read(kTableString, id);
-    uint32_t pointer = string_entry[0] & 0x1FFF;
-    uint32_t count = (string_entry[0] >> 16) & 0x1FFF;
-    for (uint32_t word = 0; word < count; ++word) {
-      TableWords list = bank.read(kTableRuleList, (pointer + word) % list_words);
+    const LoadedString& string = loaded.strings[loaded.by_id.at(id)];
+    for (uint32_t word = 0; word < string.list_count; ++word) {
+      TableWords list = bank.read(kTableRuleList, (string.list_pointer + word) % list_words);
       for (uint32_t column = 0; column < 4; ++column) {
         uint32_t field = (list[column / 2] >> (16 * (column % 2))) & 0xFFFF;
         if (!(field & 1)) continue;
@@ -986,6 +1011,7 @@ PacketResult Model::process(const std::vector<uint8_t>& frame, bool mac_error,
   // Search and correlate
   if (!parse.not_inspected) {
     result.events = s.search(bank_index, tail, parse.payload);
+    result.duplicate_ids = s.derived[bank_index].duplicate_ids;
     auto classes = class_vector(s.build, s.banks[bank_index], header);
     result.rules = s.fire(bank_index, classes, result.events);
   }

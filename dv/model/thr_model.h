@@ -99,6 +99,7 @@ struct PacketResult {
   uint32_t context_index = 0;
   bool carried = false;
   uint32_t tail_len = 0;
+  bool duplicate_ids = false;  // bank holds a string ID twice, so rules and match records are not specified
 };
 
 // Whole-block model, fed packets in ingress order

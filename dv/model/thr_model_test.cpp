@@ -147,10 +147,14 @@ void add_any_class(Model& model, uint32_t entry) {
                                                (1u << 8) | (1u << 24), 0}));
 }
 
-void add_short(Model& model, uint32_t entry, const std::string& text, uint32_t lo, uint32_t hi) {
+uint32_t list_pointer_word(uint32_t pointer, uint32_t count) { return pointer | (count << 16); }
+
+void add_short(Model& model, uint32_t entry, const std::string& text, uint32_t lo, uint32_t hi,
+               uint32_t pointer = 0, uint32_t count = 0) {
   uint32_t word = uint32_t(text.size()) << 24;
   for (size_t i = 0; i < text.size(); ++i) word |= uint32_t(uint8_t(text[i])) << (8 * i);
-  model.table_write(kTableShort, entry, words({word, window_word(lo, hi)}));
+  model.table_write(kTableShort, entry,
+                    words({word, window_word(lo, hi), list_pointer_word(pointer, count)}));
 }
 
 // All-zero seeds give hash 0 for every window, so bit 0 of word 0 loads every string
@@ -160,17 +164,15 @@ void open_zero_hash(Model& model, int cls) {
     model.table_write(uint8_t(kTableBloomBase + 4 * cls + hash), 0, words({1}));
 }
 
-void add_signature(Model& model, int cls, uint32_t entry, uint32_t id, const std::string& text) {
+void add_signature(Model& model, int cls, uint32_t entry, uint32_t id, const std::string& text,
+                   uint32_t lo = 0, uint32_t hi = 16383, uint32_t pointer = 0, uint32_t count = 0) {
   TableWords value{};
   value[0] = 1u | (uint32_t(text.size()) << 1) | (id << 16);
   for (size_t i = 0; i < text.size(); ++i)
     value[1 + i / 4] |= uint32_t(uint8_t(text[i])) << (8 * (i % 4));
+  value[17] = list_pointer_word(pointer, count);
+  value[18] = window_word(lo, hi);
   model.table_write(uint8_t(kTableSigBase + cls), entry, value);
-}
-
-void add_string(Model& model, uint32_t id, uint32_t pointer, uint32_t count, uint32_t lo,
-                uint32_t hi) {
-  model.table_write(kTableString, id, words({pointer | (count << 16), window_word(lo, hi)}));
 }
 
 void add_rule(Model& model, uint32_t rule, uint32_t mask, uint32_t cls,
@@ -418,24 +420,44 @@ void test_tables() {
   CHECK(bank.valid_index(kTableH3Seed, 895) && !bank.valid_index(kTableH3Seed, 896));
   CHECK(bank.valid_index(0x2B, 255) && !bank.valid_index(0x2C, 0));
   CHECK(bank.valid_index(0x36, 1279) && !bank.valid_index(0x36, 1280) && !bank.valid_index(0x37, 0));
-  CHECK(bank.valid_index(kTableString, 3135) && !bank.valid_index(kTableString, 3136));
   CHECK(!bank.valid_index(0x04, 0) && !bank.valid_index(0x12, 0));
 
+  // The string table is gone, so selector 0x40 names no table
+  CHECK(!bank.valid_index(0x40, 0) && !bank.valid_index(0x40, 3135));
+  CHECK(bank.valid_index(kTableRuleList, 8191) && !bank.valid_index(kTableRuleList, 8192));
+
   // Unnamed bits read back as zero
-  bank.write(kTableShort, 3, words({0xFFFFFFFF, 0xFFFFFFFF, 0xFFFFFFFF}));
+  TableWords ones;
+  ones.fill(0xFFFFFFFF);
+  bank.write(kTableShort, 3, ones);
   TableWords back = bank.read(kTableShort, 3);
-  CHECK(back[0] == 0x03FFFFFF && back[1] == 0x3FFF3FFF && back[2] == 0);
-  bank.write(0x34, 0, words({0xFFFFFFFF, 0xFFFFFFFF, 0xFFFFFFFF, 0xFFFFFFFF}));
+  CHECK(back[0] == 0x03FFFFFF && back[1] == 0x3FFF3FFF && back[2] == 0x1FFF1FFF && back[3] == 0);
+  bank.write(0x34, 0, ones);
   back = bank.read(0x34, 0);
-  // Class 0 keeps 7 string bytes; string ID has 12 bits
+  // Class 0 keeps 7 string bytes; string ID has 12 bits, the list pointer 13
   CHECK(back[0] == 0x0FFF00FF && back[1] == 0xFFFFFFFF && back[2] == 0x00FFFFFF && !back[3]);
+  CHECK(!back[16] && back[17] == 0x1FFF1FFF && back[18] == 0x3FFF3FFF);
+  bank.write(0x36, 4, ones);
+  back = bank.read(0x36, 4);
+  CHECK(back[16] == 0xFFFFFFFF && back[17] == 0x1FFF1FFF && back[18] == 0x3FFF3FFF);
+  bank.write(kTableRule, 5, ones);
+  back = bank.read(kTableRule, 5);
+  CHECK(back[4] == 0x3FFF3FFF && !back[5] && !back[17] && !back[18]);
 
   Build small = Build::small_build();
   TableBank small_bank(small);
-  CHECK(small_bank.valid_index(kTableString, 783) && !small_bank.valid_index(kTableString, 784));
+  CHECK(!small_bank.valid_index(0x40, 0) && !small_bank.valid_index(0x40, 783));
   small_bank.write(kTableRule, 0, words({0xFFFFFFFF}));
   // Small build classes need 6 bits
   CHECK(small_bank.read(kTableRule, 0)[0] == (0x1Fu | (0x3Fu << 8)));
+
+  // Small build list pointers keep 11 bits and counts all 13
+  small_bank.write(kTableShort, 15, ones);
+  small_bank.write(0x35, 319, ones);
+  CHECK(small_bank.read(kTableShort, 15)[2] == 0x1FFF07FF);
+  back = small_bank.read(0x35, 319);
+  CHECK(back[0] == 0x03FF00FF && back[4] == 0x00FFFFFF && !back[5]);
+  CHECK(back[17] == 0x1FFF07FF && back[18] == 0x3FFF3FFF);
 }
 
 // Verdict layout
@@ -497,8 +519,7 @@ void test_generations() {
   Model model(Build::large());
   load_basics(model);
   model.set_ctrl(true, false);
-  add_short(model, 0, "ab", 0, 16383);
-  add_string(model, 3072, 0, 1, 0, 0);
+  add_short(model, 0, "ab", 0, 16383, 0, 1);
   model.table_write(kTableRuleList, 0, list_word({{1, 0}}));
   // Rule 1 is column 1, W0[31:16]: valid, slot 0, field 0
   CHECK(model.table_read(kTableRuleList, 0)[0] == 0x00010000u);
@@ -514,9 +535,9 @@ void test_generations() {
   auto missing = model.process(make_frame(spec), false);
   CHECK(!missing.verdict.not_inspected && missing.pkt_num == 1 && missing.verdict.gen_bit);
   CHECK(missing.events.size() == 1 && missing.events[0].first == 3072);
-  // "ab" ends at 3, and the string-table HI of 0 does not apply to a short string
+  // "ab" ends at 3, and the rule of its list went to the shadow bank
   CHECK(missing.events[0].second == 3);
-  CHECK(missing.rules.empty());         // the rule went to the shadow bank
+  CHECK(missing.rules.empty() && !missing.duplicate_ids);
 
   model.table_write(kTableRule, 1, TableWords{});
   model.swap();
@@ -539,10 +560,8 @@ void test_bounds() {
   model.set_ctrl(true, false);
   add_short(model, 0, "a", 2, 5);
   add_short(model, 1, "b", 0, 1);
-  add_signature(model, 0, 0, 5, "WXYZ");
-  add_string(model, 5, 0, 0, 3, 16383);
-  add_signature(model, 0, 1, 6, "QRST");
-  add_string(model, 6, 0, 0, 0, 2);
+  add_signature(model, 0, 0, 5, "WXYZ", 3, 16383);
+  add_signature(model, 0, 1, 6, "QRST", 0, 2);
   model.swap();
 
   FrameSpec spec = tcp(1, "a-a-bWXYZWXYZaQRSTb");
@@ -570,10 +589,8 @@ void test_rules() {
   model.table_write(kTablePortRange, 0, words({443u | (443u << 16)}));
   model.table_write(kTableClass, 1, words({1u | (1u << 3), (1u << 8) | (1u << 24),
                                            (1u << 8) | (0u << 16), 0}));
-  add_short(model, 0, "k", 0, 16383);
-  add_short(model, 1, "m", 0, 16383);
-  add_string(model, 3072, 0, 2, 0, 16383);
-  add_string(model, 3073, 2, 1, 0, 16383);
+  add_short(model, 0, "k", 0, 16383, 0, 2);
+  add_short(model, 1, "m", 0, 16383, 2, 1);
   // "k" names rules 4 slot 0, 8 slot 0, 9 slot 1, 12, 13, 14 slot 0 and 21 slot 0
   model.table_write(kTableRuleList, 0, list_word({{4, 0}, {9, 1}, {14, 0}}));
   model.table_write(kTableRuleList, 1, list_word({{8, 0}, {13, 0}}));
@@ -611,8 +628,7 @@ struct FlowModel {
     load_basics(model);
     model.set_ctrl(true, true);
     // Class 1 string "SECRETKEY", ID 1024, rule 5 slot 0
-    add_signature(model, 1, 0, 1024, "SECRETKEY");
-    add_string(model, 1024, 0, 1, 0, 16383);
+    add_signature(model, 1, 0, 1024, "SECRETKEY", 0, 16383, 0, 1);
     model.table_write(kTableRuleList, 0, list_word({{5, 0}}));
     add_rule(model, 5, 1, 0, {kAny, 0, 0, 0});
     model.swap();
@@ -895,12 +911,10 @@ void test_chain() {
   for (uint32_t i = 0; i < 10; ++i) {
     std::string text = "AAAA" + std::string(1, char('0' + i));
     add_signature(model, 0, i * 5, i, text);
-    add_string(model, i, 0, 0, 0, 16383);
     model.table_write(kTableLinkBase + 0, i, words({(i + 1) | (1u << 31)}));
   }
   // String 20 is valid but its Bloom bit is clear in class 2
   add_signature(model, 2, 0, 2048 + 20, "0123456789abcdefg");
-  add_string(model, 2048 + 20, 0, 0, 0, 16383);
   model.swap();
 
   FrameSpec spec = tcp(0, "AAAA0 AAAA7 AAAA8 AAAA9 0123456789abcdefg");
@@ -927,9 +941,7 @@ void test_hashes() {
   model.table_write(0x30, 101, words({7}));
   const std::string four("\x01\x00\x00\x00Q", 5);
   add_signature(model, 0, 99 * 5 + 2, 17, four);
-  add_string(model, 17, 0, 0, 0, 16383);
   add_signature(model, 0, 100 * 5, 18, std::string("\x01\x00\x00\x00R", 5));
-  add_string(model, 18, 0, 0, 0, 16383);
 
   // Class 1 window 00 02 00.. sets input bit 9: seed rows 32 + 9 + 224h hold 2000 + h
   for (uint32_t hash = 0; hash < 4; ++hash) {
@@ -939,7 +951,6 @@ void test_hashes() {
   // 2001 mod 256 = 209 has displacement 0, so the first bucket is 2000 mod 256 = 208
   const std::string eight("\x00\x02\x00\x00\x00\x00\x00\x00!", 9);
   add_signature(model, 1, 208 * 5, 1030, eight);
-  add_string(model, 1030, 0, 0, 0, 16383);
   model.swap();
 
   FrameSpec spec = tcp(0, "--" + four + "--" + std::string("\x01\x00\x00\x00R", 5) + eight);
@@ -963,15 +974,233 @@ void test_hashes() {
   add_signature(model, 0, 99 * 5 + 2, 17, four);
   add_signature(model, 0, 100 * 5, 18, std::string("\x01\x00\x00\x00R", 5));
   add_signature(model, 1, 208 * 5, 1030, eight);
-  add_string(model, 17, 0, 0, 0, 16383);
-  add_string(model, 18, 0, 0, 0, 16383);
-  add_string(model, 1030, 0, 0, 0, 16383);
   add_any_class(model, 0);
   model.swap();
   // Bank 0 is active; "01 00 00 00 Q" ends at 2 + 5 - 1 = 6
   result = model.process(make_frame(spec), false);
   events = std::map<uint32_t, uint32_t>(result.events.begin(), result.events.end());
   CHECK(events.count(17) && events[17] == 6 && !events.count(18) && events.count(1030));
+}
+
+// Bounds and rule lists held in the string entries
+void test_string_lists() {
+  begin("rule lists of signature and short entries");
+  Model model(Build::large());
+  load_basics(model);
+  model.set_ctrl(true, false);
+
+  // A class 1 list of three words wraps from word 8191 to words 0 and 1, and word 2 is not read
+  add_signature(model, 1, 0, 1030, "WRAPWORD", 0, 16383, 8191, 3);
+  model.table_write(kTableRuleList, 8191, list_word({{3, 0}}));
+  model.table_write(kTableRuleList, 0, list_word({{6, 0}}));
+  model.table_write(kTableRuleList, 1, list_word({{9, 1}}));
+  model.table_write(kTableRuleList, 2, list_word({{10, 0}}));
+  add_short(model, 0, "@", 0, 16383, 8190, 2);
+  model.table_write(kTableRuleList, 8190, list_word({{9, 0}}));
+
+  // Count 0 reads no word, although the pointer names the word of rule 10
+  add_signature(model, 0, 0, 40, "NONE", 0, 16383, 2, 0);
+  add_short(model, 1, "#", 0, 16383, 2, 0);
+  for (uint32_t rule : {3u, 6u, 10u}) add_rule(model, rule, 1, 0, {kAny, 0, 0, 0});
+  add_rule(model, 9, 3, 0, {kAny, kAny, 0, 0});
+  model.swap();
+
+  FrameSpec spec = tcp(0, "WRAPWORD@NONE#");
+  spec.protocol = 17;
+  auto result = model.process(make_frame(spec), false);
+  std::map<uint32_t, uint32_t> events(result.events.begin(), result.events.end());
+  CHECK(events.size() == 4 && events[1030] == 7 && events[3072] == 8 && events[40] == 12 &&
+        events[3073] == 13);
+  // Words 8191, 0 and 1 give rules 3, 6 and slot 1 of rule 9, and word 8190 slot 0 of rule 9
+  CHECK((result.rules == std::vector<uint32_t>{3, 6, 9}));
+
+  spec.payload = "WRAPWORD";
+  result = model.process(make_frame(spec), false);
+  CHECK((result.rules == std::vector<uint32_t>{3, 6}));
+
+  spec.payload = "NONE#";
+  result = model.process(make_frame(spec), false);
+  CHECK(result.events.size() == 2 && result.rules.empty() && result.verdict.rule_count == 0);
+
+  // A small build pointer keeps 11 bits, so 0x1FFF is word 2047 and the list wraps to word 0
+  Model small(Build::small_build());
+  load_basics(small);
+  small.set_ctrl(true, false);
+  add_signature(small, 0, 0, 7, "TINY", 0, 16383, 0x1FFF, 2);
+  small.table_write(kTableRuleList, 2047, list_word({{1, 0}}));
+  small.table_write(kTableRuleList, 0, list_word({{2, 0}}));
+  add_rule(small, 1, 1, 0, {kAny, 0, 0, 0});
+  add_rule(small, 2, 1, 0, {kAny, 0, 0, 0});
+  small.swap();
+  spec.payload = "TINY";
+  result = small.process(make_frame(spec), false);
+  CHECK(small.bank(1).read(0x34, 0)[17] == (2047u | (2u << 16)));
+  CHECK(result.events.size() == 1 && (result.rules == std::vector<uint32_t>{1, 2}));
+}
+
+void test_bound_limits() {
+  begin("bounds of 16,383");
+  Model model(Build::large());
+  load_basics(model);
+  model.set_ctrl(true, false);
+
+  // LO 16,383 lies beyond every frame. The other bounds lie above 8,191, so they need all 14 bits.
+  add_signature(model, 0, 0, 1, "LOWX", 16383, 16383);
+  add_signature(model, 0, 1, 2, "HIGH", 0, 16383, 0, 1);
+  add_signature(model, 0, 2, 3, "EDGE", 0, 8900);
+  add_signature(model, 0, 3, 4, "EDGX", 0, 8903);
+  add_signature(model, 0, 4, 5, "LATE", 8900, 16383);
+  add_short(model, 0, "+", 16383, 16383);
+  model.table_write(kTableRuleList, 0, list_word({{11, 0}}));
+  add_rule(model, 11, 1, 0, {window_word(8800, 16383), 0, 0, 0});
+  model.swap();
+  CHECK(model.bank(1).read(0x34, 0)[18] == 0x3FFF3FFFu && model.bank(1).read(kTableShort, 0)[1] == 0x3FFF3FFFu);
+
+  // LOWX and LATE at 0 to 7, HIGH ends at 8896, EDGE 8900, EDGX 8904 and LATE again at 8908
+  std::string payload = "LOWXLATE+" + std::string(8884, '.') + "HIGHEDGEEDGXLATELOWX+";
+  FrameSpec spec = tcp(0, payload);
+  spec.protocol = 17;
+  auto frame = make_frame(spec);
+  CHECK(frame.size() <= 9216);
+  auto result = model.process(frame, false);
+  std::map<uint32_t, uint32_t> events(result.events.begin(), result.events.end());
+  CHECK(!events.count(1) && !events.count(3072));
+  CHECK(events.count(2) && events[2] == 8896);
+  CHECK(events.count(3) && events[3] == 8900);
+  CHECK(!events.count(4));
+  CHECK(events.count(5) && events[5] == 8908);
+  CHECK(events.size() == 3 && (result.rules == std::vector<uint32_t>{11}));
+}
+
+void test_high_ids() {
+  begin("signature entries with short or unused string IDs");
+  Model model(Build::large());
+  load_basics(model);
+  model.set_ctrl(true, false);
+
+  // ID 3,071 loads from the class-2 store; IDs 3,072 and 4,095 load nothing, and neither
+  // does a class-2 ID in the class-0 store or a class-0 ID in the class-2 store, so "Z"
+  // keeps the short entry's bounds and list
+  open_zero_hash(model, 2);
+  add_signature(model, 2, 0, 3071, "IDOK-SIXTEEN-BYT");
+  add_signature(model, 0, 1, 3072, "ZZZZ", 16383, 16383, 1, 1);
+  add_signature(model, 0, 2, 4095, "IDNO", 0, 16383, 1, 1);
+  add_signature(model, 0, 3, 2500, "IDOK", 0, 16383, 1, 1);
+  add_signature(model, 2, 1, 20, "-IDNO-ZZZZ-ZZZZZ", 0, 16383, 1, 1);
+  add_short(model, 0, "Z", 0, 16383, 0, 1);
+  model.table_write(kTableRuleList, 0, list_word({{8, 0}}));
+  model.table_write(kTableRuleList, 1, list_word({{7, 0}}));
+  add_rule(model, 7, 1, 0, {kAny, 0, 0, 0});
+  add_rule(model, 8, 1, 0, {kAny, 0, 0, 0});
+  model.swap();
+
+  FrameSpec spec = tcp(0, "IDOK-SIXTEEN-BYT-IDNO-ZZZZ-ZZZZZ");
+  spec.protocol = 17;
+  auto result = model.process(make_frame(spec), false);
+  std::map<uint32_t, uint32_t> events(result.events.begin(), result.events.end());
+  CHECK(events.size() == 2 && events.count(3071) && events[3071] == 15);
+  CHECK(events.count(3072) && events[3072] == 22 && !events.count(4095) && !events.count(2500) &&
+        !events.count(20));
+  CHECK((result.rules == std::vector<uint32_t>{8}) && !result.duplicate_ids);
+
+  // Small build: 767 loads, 768 and 1,023 do not
+  Model small(Build::small_build());
+  load_basics(small);
+  small.set_ctrl(true, false);
+  add_signature(small, 0, 0, 767, "IDOK");
+  add_signature(small, 0, 1, 768, "IDNO");
+  add_signature(small, 0, 2, 1023, "IDXX");
+  open_zero_hash(small, 2);
+  add_signature(small, 2, 3, 767, "IDXX-IDNO-IDOK-S");
+  add_signature(small, 1, 4, 300, "IDNO-IDOK-S", 0, 16383, 1, 1);
+  add_signature(small, 1, 3, 200, "IDXX-IDNO", 0, 16383, 1, 1);
+  small.swap();
+  spec.payload = "IDXX-IDNO-IDOK-S";
+  result = small.process(make_frame(spec), false);
+  std::map<uint32_t, uint32_t> small_events(result.events.begin(), result.events.end());
+  CHECK(small_events.size() == 2 && small_events.count(767) && small_events[767] == 15 &&
+        small_events.count(300) && small_events[300] == 15);
+}
+
+void test_bank_fields() {
+  begin("string entry fields of both banks across swaps");
+  Model model(Build::large());
+  model.set_ctrl(true, false);
+  auto load = [&](uint32_t lo, uint32_t sig_word, uint32_t sig_rule, uint32_t short_hi,
+                  uint32_t short_word, uint32_t short_rule) {
+    load_basics(model);
+    add_signature(model, 1, 0, 1100, "BANKWORD", lo, 16383, sig_word, 1);
+    add_short(model, 5, "!", 0, short_hi, short_word, 1);
+    model.table_write(kTableRuleList, sig_word, list_word({{sig_rule, 0}}));
+    model.table_write(kTableRuleList, short_word, list_word({{short_rule, 0}}));
+    add_rule(model, sig_rule, 1, 0, {kAny, 0, 0, 0});
+    add_rule(model, short_rule, 1, 0, {kAny, 0, 0, 0});
+  };
+
+  // Generation 1 runs on bank 1 and generation 2 on bank 0
+  load(0, 100, 1, 16383, 101, 2);
+  model.swap();
+  load(9, 200, 3, 0, 201, 4);
+  model.swap();
+  CHECK(model.bank(1).read(0x35, 0)[17] == (100u | (1u << 16)) && model.bank(1).read(0x35, 0)[18] == kAny);
+  CHECK(model.bank(0).read(0x35, 0)[17] == (200u | (1u << 16)) && model.bank(0).read(0x35, 0)[18] == (9u | kAny));
+  CHECK(model.bank(1).read(kTableShort, 5)[2] == (101u | (1u << 16)) &&
+        model.bank(0).read(kTableShort, 5)[2] == (201u | (1u << 16)));
+
+  FrameSpec spec = tcp(0, "BANKWORD!BANKWORD!");
+  spec.protocol = 17;
+  auto second = model.process(make_frame(spec), false);
+  std::map<uint32_t, uint32_t> events(second.events.begin(), second.events.end());
+  // LO 9 skips the occurrence ending at 7, and HI 0 drops "!" at 8
+  CHECK(second.gen == 2 && events.size() == 1 && events[1100] == 16);
+  CHECK((second.rules == std::vector<uint32_t>{3}));
+
+  model.swap();
+  auto third = model.process(make_frame(spec), false);
+  events = std::map<uint32_t, uint32_t>(third.events.begin(), third.events.end());
+  CHECK(third.gen == 3 && events.size() == 2 && events[1100] == 7 && events[3077] == 8);
+  CHECK((third.rules == std::vector<uint32_t>{1, 2}));
+
+  model.swap();
+  auto fourth = model.process(make_frame(spec), false);
+  CHECK(fourth.events == second.events && fourth.rules == second.rules);
+}
+
+void test_duplicate_ids() {
+  begin("one string ID in two signature entries");
+  Model model(Build::large());
+  load_basics(model);
+  model.set_ctrl(true, false);
+  add_signature(model, 0, 0, 9, "DUPA", 0, 16383, 0, 1);
+  add_signature(model, 0, 1, 9, "DUPLICA", 4, 16383, 1, 1);
+  model.table_write(kTableRuleList, 0, list_word({{1, 0}}));
+  model.table_write(kTableRuleList, 1, list_word({{2, 0}}));
+  add_rule(model, 1, 1, 0, {kAny, 0, 0, 0});
+  add_rule(model, 2, 1, 0, {kAny, 0, 0, 0});
+  model.swap();
+
+  // The model keeps one of the entries, and the packet is marked as having unspecified rules
+  FrameSpec spec = tcp(0, "DUPLICA-DUPA");
+  spec.protocol = 17;
+  auto result = model.process(make_frame(spec), false);
+  CHECK(result.duplicate_ids && result.events.size() == 1 && result.events[0].first == 9);
+  CHECK(result.verdict.rule_count == result.rules.size() && result.rules.size() == 1);
+
+  // A packet that is not searched has nothing unspecified
+  model.set_ctrl(false, false);
+  result = model.process(make_frame(spec), false);
+  CHECK(result.verdict.not_inspected && !result.duplicate_ids && result.rules.empty());
+
+  // The next generation gives the ID one entry again
+  model.set_ctrl(true, false);
+  load_basics(model);
+  add_signature(model, 0, 0, 9, "DUPA", 0, 16383, 0, 1);
+  model.table_write(kTableRuleList, 0, list_word({{1, 0}}));
+  add_rule(model, 1, 1, 0, {kAny, 0, 0, 0});
+  model.swap();
+  result = model.process(make_frame(spec), false);
+  CHECK(!result.duplicate_ids && result.events.size() == 1 && result.events[0].second == 11);
+  CHECK((result.rules == std::vector<uint32_t>{1}));
 }
 
 // Brute-force search over the whole stream of one flow cut into random segments
@@ -1003,7 +1232,6 @@ void test_random_stream() {
         uint32_t id = 1024 * cls + slot;
         strings.emplace_back(id, random_text(min_length[cls] + rng() % spread[cls]));
         add_signature(model, cls, slot, id, strings.back().second);
-        add_string(model, id, 0, 0, 0, 16383);
       }
     }
     model.swap();
@@ -1067,6 +1295,11 @@ int main() {
   test_vector_bits();
   test_chain();
   test_hashes();
+  test_string_lists();
+  test_bound_limits();
+  test_high_ids();
+  test_bank_fields();
+  test_duplicate_ids();
   test_random_stream();
   std::printf("%d passed, %d failed\n", passed, failed);
   return failed == 0 ? 0 : 1;

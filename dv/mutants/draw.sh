@@ -11,6 +11,8 @@ target=$2
 count=$3
 shift 3
 table=${MUTANTS_TABLE:-dv/mutants/mutants.tsv}
+# With DRAW_SINCE set to a revision, only lines added or changed since it are drawn
+since=${DRAW_SINCE:-}
 control='valid|ready|state|count|credit|pending|full|empty|last|rst|reset|enable|_en\b'
 
 # Fault operators as sed expressions, in a fixed order
@@ -62,7 +64,22 @@ mutate() {
 }
 
 next_id=$(awk -F'\t' '$1 ~ /^m[0-9]+$/ { n = substr($1, 2) + 0; if (n > max) max = n } END { print max + 1 }' "$table")
+# List the line numbers of a file that changed since a revision
+changed_lines() {
+  git diff -U0 "$since" -- "$1" | awk '/^@@/ {
+    split($3, range, ",")
+    start = substr(range[1], 2) + 0
+    length_ = (2 in range) ? range[2] + 0 : 1
+    for (n = start; n < start + length_; n++) print n
+  }'
+}
+
 all=$(candidates "$@")
+if [ -n "$since" ]; then
+  keep=$(for file in "$@"; do changed_lines "$file" | sed "s#^#$file\t#"; done)
+  all=$(printf '%s\n' "$all" | awk -F'\t' 'NR == FNR { changed[$1 "\t" $2] = 1; next }
+    ($1 "\t" $2) in changed' <(printf '%s\n' "$keep") -)
+fi
 half=$(((count + 1) / 2))
 drawn=0
 

@@ -351,6 +351,47 @@ BuiltTables build_tables(const Build& build, const RuleSet& set, std::mt19937_64
       return result;
     }
   }
+
+  // Check every Bloom-class string sits in exactly one signature entry, because two entries
+  // with one string ID leave the rules of the bank unspecified
+  std::vector<int> placements(set.strings.size(), 0);
+  for (int cls = 0; cls < kBloomClasses; cls++)
+    for (const auto& bucket : layouts[cls].slots)
+      for (int member : bucket)
+        if (member >= 0) placements[member]++;
+  for (size_t i = 0; i < set.strings.size(); i++) {
+    if (string_class[i] != 3 && placements[i] != 1) {
+      result.error = "string " + std::to_string(i) + " placed in " + std::to_string(placements[i]) +
+                     " signature entries";
+      return result;
+    }
+  }
+
+  // Rule list, one run of words per string
+  std::vector<uint32_t> list_field(set.strings.size(), 0);
+  std::vector<TableEntry> list;
+  for (size_t i = 0; i < set.strings.size(); i++) {
+    std::array<std::vector<std::pair<uint32_t, uint32_t>>, 4> columns;
+    for (const auto& pair : pairs[i]) columns[pair.first % 4].push_back(pair);
+    size_t count = 0;
+    for (const auto& column : columns) count = std::max(count, column.size());
+    if (list.size() + count > (size_t)build.rule_list_words) {
+      result.error = "rule list overflows " + std::to_string(build.rule_list_words) + " words";
+      return result;
+    }
+
+    list_field[i] = (count ? (uint32_t)list.size() : 0) | (uint32_t)count << 16;
+    for (size_t row = 0; row < count; row++) {
+      TableEntry word = entry(kTableRuleList, list.size());
+      for (int column = 0; column < 4; column++) {
+        if (row >= columns[column].size()) continue;
+        auto [rule, slot] = columns[column][row];
+        uint32_t field = 1 | slot << 1 | (rule >> 2) << 3;
+        word.words[column / 2] |= field << 16 * (column % 2);
+      }
+      list.push_back(word);
+    }
+  }
   TableImage& image = result.image;
 
   // H3 seeds
@@ -392,10 +433,12 @@ BuiltTables build_tables(const Build& build, const RuleSet& set, std::mt19937_64
         TableEntry sig = entry(kTableSigBase + cls, bucket * kBucketEntries + slot);
         int member = layout.slots[bucket][slot];
         if (member >= 0) {
-          const std::vector<uint8_t>& bytes = set.strings[member].bytes;
-          sig.words[0] = 1 | (uint32_t)bytes.size() << 1 | result.string_ids[member] << 16;
-          for (int b = 0; b < (int)bytes.size() && b < kept; b++)
-            sig.words[1 + b / 4] |= (uint32_t)bytes[b] << 8 * (b % 4);
+          const StringSpec& spec = set.strings[member];
+          sig.words[0] = 1 | (uint32_t)spec.bytes.size() << 1 | result.string_ids[member] << 16;
+          for (int b = 0; b < (int)spec.bytes.size() && b < kept; b++)
+            sig.words[1 + b / 4] |= (uint32_t)spec.bytes[b] << 8 * (b % 4);
+          sig.words[kSigListWord] = list_field[member];
+          sig.words[kSigBoundsWord] = bounds_word(spec.lo, spec.hi);
         }
         image.push_back(sig);
       }
@@ -416,39 +459,12 @@ BuiltTables build_tables(const Build& build, const RuleSet& set, std::mt19937_64
     TableWords& words = shorts[result.string_ids[i] - build.short_id_base()].words;
     for (size_t b = 0; b < spec.bytes.size(); b++) words[0] |= (uint32_t)spec.bytes[b] << 8 * b;
     words[0] |= (uint32_t)spec.bytes.size() << 24;
-    words[1] = bounds_word(spec.lo, spec.hi);
+    words[kShortBoundsWord] = bounds_word(spec.lo, spec.hi);
+    words[kShortListWord] = list_field[i];
   }
   image.insert(image.end(), shorts.begin(), shorts.end());
 
-  // String table and rule list
-  std::vector<TableEntry> strings;
-  for (int index = 0; index < build.strings(); index++) strings.push_back(entry(kTableString, index));
-  std::vector<TableEntry> list;
-  for (size_t i = 0; i < set.strings.size(); i++) {
-    std::array<std::vector<std::pair<uint32_t, uint32_t>>, 4> columns;
-    for (const auto& pair : pairs[i]) columns[pair.first % 4].push_back(pair);
-    size_t count = 0;
-    for (const auto& column : columns) count = std::max(count, column.size());
-    if (list.size() + count > (size_t)build.rule_list_words) {
-      result.error = "rule list overflows " + std::to_string(build.rule_list_words) + " words";
-      return result;
-    }
-
-    TableWords& words = strings[result.string_ids[i]].words;
-    words[0] = (count ? (uint32_t)list.size() : 0) | (uint32_t)count << 16;
-    words[1] = bounds_word(set.strings[i].lo, set.strings[i].hi);
-    for (size_t row = 0; row < count; row++) {
-      TableEntry word = entry(kTableRuleList, list.size());
-      for (int column = 0; column < 4; column++) {
-        if (row >= columns[column].size()) continue;
-        auto [rule, slot] = columns[column][row];
-        uint32_t field = 1 | slot << 1 | (rule >> 2) << 3;
-        word.words[column / 2] |= field << 16 * (column % 2);
-      }
-      list.push_back(word);
-    }
-  }
-  image.insert(image.end(), strings.begin(), strings.end());
+  // Rule list, the unused words cleared
   image.insert(image.end(), list.begin(), list.end());
   for (int index = list.size(); index < build.rule_list_words; index++)
     image.push_back(entry(kTableRuleList, index));

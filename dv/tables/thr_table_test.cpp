@@ -44,15 +44,14 @@ std::map<uint8_t, TableShape> table_shapes(const Build& build) {
       {0x02, {(uint32_t)build.port_ranges, 1}},
       {0x03, {(uint32_t)build.header_classes, 4}},
       {0x10, {896, 1}},
-      {0x11, {(uint32_t)build.short_entries, 2}},
-      {0x40, {(uint32_t)build.strings(), 2}},
+      {0x11, {(uint32_t)build.short_entries, 3}},
       {0x41, {(uint32_t)build.rule_list_words, 2}},
       {0x42, {(uint32_t)build.rules, 5}},
   };
   for (int c = 0; c < 3; c++) {
     for (int h = 0; h < 4; h++) shapes[0x20 + 4 * c + h] = {(uint32_t)(1 << build.bloom_hash_w) / 32, 1};
     shapes[0x30 + c] = {buckets, 1};
-    shapes[0x34 + c] = {kBucketEntries * buckets, 17};
+    shapes[0x34 + c] = {kBucketEntries * buckets, 19};
     shapes[0x38 + c] = {buckets, 1};
   }
   return shapes;
@@ -61,16 +60,19 @@ std::map<uint8_t, TableShape> table_shapes(const Build& build) {
 // Bits each table may set, per word
 uint32_t named_bits(const Build& build, uint8_t table, int word) {
   uint32_t bucket_mask = (1u << build.bucket_w()) - 1;
+  uint32_t list_mask = (uint32_t)(build.rule_list_words - 1) | 0x1fffu << 16;
   if (table == 0x01) return word < 4 ? 0xffffffff : 0x800001ff;
   if (table == 0x02) return 0xffffffff;
   if (table == 0x03) return word == 0 ? 0xff0f : word == 3 ? 0xffff : 0x03ff03ff;
   if (table == 0x10) return (1u << build.bloom_hash_w) - 1;
-  if (table == 0x11) return word == 0 ? 0x03ffffff : 0x3fff3fff;
+  if (table == 0x11) return word == 0 ? 0x03ffffff : word == 1 ? 0x3fff3fff : list_mask;
   if (table >= 0x20 && table < 0x2c) return 0xffffffff;
   if (table >= 0x30 && table < 0x33) return bucket_mask;
   if (table >= 0x34 && table < 0x37) {
     int kept = table == 0x34 ? 7 : table == 0x35 ? 15 : 64;
     if (word == 0) return 0x0fff00ff;
+    if (word == 17) return list_mask;
+    if (word == 18) return 0x3fff3fff;
     int first = 4 * (word - 1);
     uint32_t mask = 0;
     for (int b = 0; b < 4; b++)
@@ -78,7 +80,6 @@ uint32_t named_bits(const Build& build, uint8_t table, int word) {
     return mask;
   }
   if (table >= 0x38 && table < 0x3b) return bucket_mask | 1u << 31;
-  if (table == 0x40) return word == 0 ? 0x1fff1fff : 0x3fff3fff;
   if (table == 0x41) return 0x3fff3fff;
   if (table == 0x42) return word == 0 ? 0xff1f : 0x3fff3fff;
   return 0;
@@ -237,14 +238,23 @@ Report verify(const Build& build, const RuleSet& set, const BuiltTables& built, 
   check(chains_ok, name + ": every string reached under the lane rule and confirmed by its own entry" +
                        (first_error.empty() ? "" : " (" + first_error + ")"));
 
-  // Store holds exactly the loaded strings
+  // Store holds exactly the loaded strings, each ID in one entry of the bank
   std::map<uint32_t, int> store_count;
+  std::map<uint32_t, std::pair<uint8_t, uint32_t>> entry_of_id;
+  bool unused_zero = true, ids_below_short = true;
   for (int cls = 0; cls < 3; cls++)
-    for (int index = 0; index < kBucketEntries * build.buckets; index++)
-      if (bank.word(0x34 + cls, index, 0) & 1) {
-        store_count[bank.word(0x34 + cls, index, 0) >> 16 & 0xfff]++;
+    for (int index = 0; index < kBucketEntries * build.buckets; index++) {
+      uint32_t head = bank.word(0x34 + cls, index, 0);
+      if (head & 1) {
+        uint32_t id = head >> 16 & 0xfff;
+        store_count[id]++;
+        entry_of_id[id] = {uint8_t(0x34 + cls), (uint32_t)index};
+        ids_below_short &= id < (uint32_t)build.short_id_base();
         report.store_used[cls]++;
+      } else {
+        for (int w = 0; w < kTableWords; w++) unused_zero &= bank.word(0x34 + cls, index, w) == 0;
       }
+    }
   size_t bloom_strings = 0;
   for (size_t i = 0; i < set.strings.size(); i++) {
     if (class_of_length(set.strings[i].bytes.size()) == 3) continue;
@@ -252,6 +262,8 @@ Report verify(const Build& build, const RuleSet& set, const BuiltTables& built, 
     store_ok &= store_count[built.string_ids[i]] == 1;
   }
   check(store_ok && store_count.size() == bloom_strings, name + ": one signature entry per Bloom-class string");
+  bool unique = std::all_of(store_count.begin(), store_count.end(), [](const auto& item) { return item.second == 1; });
+  check(unique && ids_below_short, name + ": every signature ID in one valid entry and below the short IDs");
 
   // Short entries
   bool short_ok = true;
@@ -261,27 +273,46 @@ Report verify(const Build& build, const RuleSet& set, const BuiltTables& built, 
     if (class_of_length(spec.bytes.size()) != 3) continue;
     uint32_t index = built.string_ids[i] - build.short_id_base();
     short_used.insert(index);
-    uint32_t w0 = bank.word(0x11, index, 0), w1 = bank.word(0x11, index, 1);
+    uint32_t w0 = bank.word(0x11, index, 0);
     short_ok &= (w0 >> 24 & 3) == spec.bytes.size();
     for (size_t b = 0; b < spec.bytes.size(); b++) short_ok &= (w0 >> 8 * b & 0xff) == spec.bytes[b];
-    short_ok &= (w1 & 0x3fff) == spec.lo && (w1 >> 16 & 0x3fff) == spec.hi;
   }
   for (int index = 0; index < build.short_entries; index++)
-    if (!short_used.count(index)) short_ok &= (bank.word(0x11, index, 0) >> 24 & 3) == 0;
-  check(short_ok, name + ": short entries hold bytes, length and bounds");
+    if (!short_used.count(index))
+      for (int w = 0; w < kTableWords; w++) unused_zero &= bank.word(0x11, index, w) == 0;
+  check(short_ok, name + ": short entries hold bytes and length");
+  check(unused_zero, name + ": signature and short entries without a string are zero");
 
-  // String table bounds and rule lists
+  // Bounds and rule lists, in W17 and W18 of a signature entry or W1 and W2 of a short entry
   std::map<uint32_t, std::multiset<std::pair<uint32_t, uint32_t>>> expected_pairs;
   for (const RuleSpec& rule : set.rules)
     for (size_t slot = 0; slot < rule.slots.size(); slot++)
       expected_pairs[rule.slots[slot].string_index].insert({rule.rule_id, (uint32_t)slot});
-  bool bounds_ok = true, lists_ok = true, dense_ok = true;
+  bool bounds_ok = true, lists_ok = true, dense_ok = true, counts_ok = true;
   std::vector<int> owner(build.rule_list_words, -1);
   for (size_t i = 0; i < set.strings.size(); i++) {
     uint32_t id = built.string_ids[i];
-    uint32_t w0 = bank.word(0x40, id, 0), w1 = bank.word(0x40, id, 1);
-    bounds_ok &= (w1 & 0x3fff) == set.strings[i].lo && (w1 >> 16 & 0x3fff) == set.strings[i].hi;
-    uint32_t pointer = w0 & 0x1fff, count = w0 >> 16 & 0x1fff;
+    uint32_t list_word, bounds;
+    if (class_of_length(set.strings[i].bytes.size()) == 3) {
+      bounds = bank.word(0x11, id - build.short_id_base(), 1);
+      list_word = bank.word(0x11, id - build.short_id_base(), 2);
+    } else {
+      auto found = entry_of_id.find(id);
+      if (found == entry_of_id.end()) {
+        bounds_ok = lists_ok = false;
+        continue;
+      }
+      bounds = bank.word(found->second.first, found->second.second, 18);
+      list_word = bank.word(found->second.first, found->second.second, 17);
+    }
+    bounds_ok &= (bounds & 0x3fff) == set.strings[i].lo && (bounds >> 16 & 0x3fff) == set.strings[i].hi;
+
+    // Each column of a word names rules of one residue mod 4, so a list needs its longest column
+    std::array<uint32_t, 4> per_column{};
+    for (const auto& pair : expected_pairs[i]) per_column[pair.first % 4]++;
+    uint32_t pointer = list_word & 0x1fff, count = list_word >> 16 & 0x1fff;
+    counts_ok &= count == *std::max_element(per_column.begin(), per_column.end());
+
     std::multiset<std::pair<uint32_t, uint32_t>> decoded;
     for (uint32_t word = pointer; word < pointer + count; word++) {
       if (word >= (uint32_t)build.rule_list_words || owner[word] >= 0) {
@@ -297,8 +328,9 @@ Report verify(const Build& build, const RuleSet& set, const BuiltTables& built, 
     lists_ok &= decoded == expected_pairs[i];
     report.list_words += count;
   }
-  check(bounds_ok, name + ": string table bounds");
+  check(bounds_ok, name + ": string bounds in the signature and short entries");
   check(lists_ok, name + ": rule lists decode back to the rule set");
+  check(counts_ok, name + ": rule-list word counts as short as the columns allow");
   check(dense_ok, name + ": rule lists inside the table and disjoint");
 
   // Rule table
@@ -622,6 +654,39 @@ void run_build(const Build& build, const std::string& cases_dir) {
       failed = failed_before;
       passed = passed_before;
       check(caught > 0, tag + " " + corruption.name + ": caught by the decoder");
+    }
+
+    // Change the list or bounds word of the first signature or short entry that has a list
+    struct FieldCorruption {
+      const char* name;
+      bool in_short;
+      int word;
+      uint32_t flip;
+    };
+    for (FieldCorruption corruption : {FieldCorruption{"signature list pointer changed", false, 17, 1},
+                                       FieldCorruption{"signature list count changed", false, 17, 1u << 16},
+                                       FieldCorruption{"signature LO changed", false, 18, 1},
+                                       FieldCorruption{"signature HI changed", false, 18, 1u << 16},
+                                       FieldCorruption{"short list pointer changed", true, 2, 1},
+                                       FieldCorruption{"short list count changed", true, 2, 1u << 16},
+                                       FieldCorruption{"short HI changed", true, 1, 1u << 16}}) {
+      BuiltTables broken = built;
+      bool changed = false;
+      for (TableEntry& entry : broken.image) {
+        bool signature = entry.table >= 0x34 && entry.table < 0x37;
+        if (changed || !(corruption.in_short ? entry.table == 0x11 : signature)) continue;
+        if (!(entry.words[corruption.in_short ? 2 : 17] >> 16)) continue;
+        entry.words[corruption.word] ^= corruption.flip;
+        changed = true;
+      }
+      int failed_before = failed, passed_before = passed;
+      quiet = true;
+      verify(build, set, broken, "corrupted");
+      quiet = false;
+      int caught = failed - failed_before;
+      failed = failed_before;
+      passed = passed_before;
+      check(changed && caught > 0, tag + " " + corruption.name + ": caught by the decoder");
     }
   }
 

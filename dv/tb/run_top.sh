@@ -24,9 +24,9 @@ done
 # as a minute.
 times="
 registers 1 1
-register_header 1 1
-table_access 6 3
-generation 127 18
+register_header 138 21
+table_access 18 6
+generation 4 2
 swap_traffic 4 2
 swap_straddle 4 1
 parser_cases 3 2
@@ -55,6 +55,7 @@ review_all_hits_distinct 170 20
 review_pure_acks_after_swap 195 37
 review_fin_after_swap 10 7
 review_context_error_writes 7 1
+review_carried_bounds 4 2
 control_under_traffic 120 15
 "
 

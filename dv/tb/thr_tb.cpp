@@ -117,6 +117,7 @@ void Bench::begin_test(const std::string& test, uint64_t budget) {
   match_ready = Readiness{};
   memory_.config() = ContextMemory::Config{};
   ingress_beats = ingress_stalls = 0;
+  ingress_hook = nullptr;
 }
 
 // Clock and reset
@@ -417,6 +418,7 @@ void Bench::sample_ingress() {
     if (read_error && result.uses_context && !result.parse.mac_error && !result.parse.truncated) {
       context_read_errors.erase(index);
     }
+    if (ingress_hook) ingress_hook(frame, result);
     expected.first_cycle = cycle_;
     RecordSet records;
     records.sequence = expected.sequence;

@@ -227,6 +227,9 @@ class Bench {
   // Indexes whose context read fails, each held until a packet commits to it
   std::set<uint32_t> context_read_errors;
 
+  // Called with the model's result of every packet as its first beat is taken
+  std::function<void(const Frame& frame, const thr::PacketResult& result)> ingress_hook;
+
   // Called for every completed write-back, quiet when no packet of its index is queued or inside
   std::function<void(uint32_t index, bool error, bool quiet)> write_back_hook;
   bool context_busy(uint32_t index) const;

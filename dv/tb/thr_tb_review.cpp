@@ -748,6 +748,208 @@ void context_error_writes(Bench& bench) {
                                          std::to_string(flows.size()));
 }
 
+// Bounds and rule lists carried across a swap
+
+constexpr uint32_t kNearHi = 50;
+constexpr uint32_t kFarLo = 60;
+constexpr uint32_t kFarHi = 300;
+constexpr size_t kCarriedStrings = 5;
+
+// Strings of every Bloom class and two short ones. Each bank gives half of them the near bounds
+// [0, 50] and the other half the far bounds [60, 300], the other way round from the other bank.
+struct CarriedBanks {
+  std::vector<std::vector<uint8_t>> strings;
+  std::vector<uint8_t> filler;  // bytes that no string holds
+  std::array<thr::RuleSet, 2> sets;
+  std::array<thr::BuiltTables, 2> built;
+};
+
+bool near_bounds(int bank, size_t string) { return (string + static_cast<size_t>(bank)) % 2 == 0; }
+
+// Rule of a bank for a string: kind 0 takes any event, kind 1 a near one and kind 2 a far one.
+// Kind 1 and 2 rules only fire when a string has the bounds of the other kind, so they catch a
+// bank's rule list walked with the other bank's bounds.
+uint32_t carried_rule(int bank, uint32_t kind, size_t string) {
+  return (bank ? 600u : 400u) + 10 * kind + static_cast<uint32_t>(string);
+}
+
+CarriedBanks carried_banks(Bench& bench) {
+  CarriedBanks banks;
+  const size_t lengths[kCarriedStrings] = {6, 12, 40, 2, 3};
+  std::set<uint8_t> used;
+  for (size_t length : lengths) {
+    std::vector<uint8_t> bytes(length);
+    for (auto& byte : bytes) {
+      do {
+        byte = static_cast<uint8_t>(bench.draw());
+      } while (used.count(byte));
+      used.insert(byte);
+    }
+    banks.strings.push_back(bytes);
+  }
+  for (uint32_t byte = 0; byte < 256; ++byte) {
+    if (!used.count(static_cast<uint8_t>(byte))) banks.filler.push_back(static_cast<uint8_t>(byte));
+  }
+
+  for (int bank = 0; bank < 2; ++bank) {
+    thr::RuleSet& set = banks.sets[bank];
+    for (uint32_t i = 0; i < kCarriedStrings; ++i) {
+      const bool near = near_bounds(bank, i);
+      set.strings.push_back({banks.strings[i], near ? 0 : kFarLo, near ? kNearHi : kFarHi});
+      set.rules.push_back(thr::RuleSpec{carried_rule(bank, 0, i), 0, {{i, 0, kNoLimit}}});
+      set.rules.push_back(thr::RuleSpec{carried_rule(bank, 1, i), 0, {{i, 0, kNearHi}}});
+      set.rules.push_back(thr::RuleSpec{carried_rule(bank, 2, i), 0, {{i, kFarLo, kNoLimit}}});
+    }
+    set.rules.push_back(thr::RuleSpec{carried_rule(bank, 3, 0), 0, {{0, 0, kNoLimit}, {3, 0, kNoLimit}}});
+    set.classes.push_back(thr::ClassSpec{});
+    banks.built[bank] = build_with_seed(bench, set, bench.table_seed);
+  }
+  return banks;
+}
+
+std::vector<uint8_t> filler_bytes(Bench& bench, const CarriedBanks& banks, size_t count) {
+  std::vector<uint8_t> bytes(count);
+  for (auto& byte : bytes) byte = banks.filler[bench.draw() % banks.filler.size()];
+  return bytes;
+}
+
+// Put a string somewhere in the positions first to last of a payload
+void place(Bench& bench, std::vector<uint8_t>& payload, const std::vector<uint8_t>& string, size_t first, size_t last) {
+  size_t start = first + bench.draw() % (last - first + 2 - string.size());
+  std::copy(string.begin(), string.end(), payload.begin() + static_cast<std::ptrdiff_t>(start));
+}
+
+void carried_bounds(Bench& bench) {
+  TestClock timer;
+  CarriedBanks banks = carried_banks(bench);
+  std::array<std::unique_ptr<ImageIndex>, 2> images;
+  std::array<std::vector<StringFields>, 2> fields;
+  for (int bank = 0; bank < 2; ++bank) {
+    images[bank] = std::make_unique<ImageIndex>(banks.built[bank].image);
+    fields[bank] = set_fields(*images[bank], banks.built[bank].string_ids);
+    std::vector<std::set<std::pair<uint32_t, uint32_t>>> pairs = set_pairs(banks.sets[bank]);
+    for (size_t i = 0; i < kCarriedStrings; ++i) {
+      const StringFields& string = fields[bank][i];
+      bench.check(string.found && string.lo == banks.sets[bank].strings[i].lo &&
+                      string.hi == banks.sets[bank].strings[i].hi &&
+                      list_pairs(*images[bank], string.pointer, string.count) == pairs[i],
+                  "bank image " + std::to_string(bank) + ": fields of string " + std::to_string(i) +
+                      " differ from the rule set");
+    }
+  }
+
+  // Check each packet's rules in the model against its bank's fields, with the flow's tail in front
+  std::map<uint32_t, int> bank_of;
+  std::vector<uint8_t> stream;
+  std::vector<thr::PacketResult> results;
+  struct HookGuard {
+    Bench& bench;
+    ~HookGuard() { bench.ingress_hook = nullptr; }
+  } guard{bench};
+  bench.ingress_hook = [&](const Frame& frame, const thr::PacketResult& result) {
+    results.push_back(result);
+    const std::vector<uint8_t>& payload = result.parse.payload;
+    auto found = bank_of.find(result.gen);
+    if (found != bank_of.end() && !result.parse.not_inspected) {
+      const int bank = found->second;
+      bench.check(result.tail_len <= stream.size(), frame.summary + ": tail of " + std::to_string(result.tail_len) +
+                                                        " bytes, the flow has sent " + std::to_string(stream.size()));
+      std::vector<uint8_t> tail(stream.end() - std::min<size_t>(result.tail_len, stream.size()), stream.end());
+      std::set<uint32_t> model(result.rules.begin(), result.rules.end());
+      std::set<uint32_t> want = rules_from_fields(*images[bank], fields[bank], banks.strings, tail, payload);
+      bench.check(model == want, frame.summary + " in generation " + std::to_string(result.gen) + ": the model fires " +
+                                      rules_text(model) + ", the fields of bank image " + std::to_string(bank) +
+                                      " give " + rules_text(want));
+    }
+    stream.insert(stream.end(), payload.begin(), payload.end());
+  };
+
+  // First bank in force, the second in the shadow bank, one warm flow
+  review_bring_up(bench, banks.built[0].image);
+  bank_of[bench.model().gen_number()] = 0;
+  bench.load_tables(banks.built[1].image);
+  std::vector<Flow> flows = make_flows(bench, 1, kFlowNet);
+  Flow& flow = flows[0];
+  bench.send(flow.segment(filler_bytes(bench, banks, 100)));
+  drain_reporting(bench);
+
+  // P0 ends with the head of one string, a swap follows, and P1 starts with the rest of it and
+  // holds a second copy in the far bounds. Other strings sit on both sides of the near and far bounds.
+  int rounds = 0;
+  int near_straddles = 0;
+  int far_straddles = 0;
+  int missed = 0;
+  uint64_t rules_before = bench.totals().rules;
+  for (int pass = 0; pass < 2; ++pass) {
+    for (size_t s = 0; s < kCarriedStrings; ++s) {
+      const std::vector<uint8_t>& string = banks.strings[s];
+      const size_t cut = 1 + bench.draw() % (string.size() - 1);
+      const bool drained = (s + static_cast<size_t>(pass)) % 2 == 0;
+
+      std::vector<uint8_t> p0 = filler_bytes(bench, banks, 200);
+      place(bench, p0, banks.strings[(s + 1) % kCarriedStrings], 0, 55);
+      place(bench, p0, banks.strings[(s + 2) % kCarriedStrings], 110, 160);
+      std::copy(string.begin(), string.begin() + static_cast<std::ptrdiff_t>(cut), p0.end() - static_cast<std::ptrdiff_t>(cut));
+      bench.send(flow.segment(p0));
+      if (drained) {
+        drain_reporting(bench);
+      } else {
+        while (!bench.ingress_idle()) bench.tick();
+      }
+
+      // Swap to the bank that P0 did not use
+      const int next_bank = 1 - bank_of[bench.model().gen_number()];
+      bank_of[bench.model().gen_number() + 1] = next_bank;
+      bench.reg_write(THR_REG_GEN_CTRL, THR_PUT(THR_GEN_CTRL_SWAP, 1));
+
+      std::vector<uint8_t> p1 = filler_bytes(bench, banks, 400);
+      std::copy(string.begin() + static_cast<std::ptrdiff_t>(cut), string.end(), p1.begin());
+      place(bench, p1, banks.strings[(s + 1) % kCarriedStrings], 40, 95);
+      place(bench, p1, string, 100, 200);
+      std::vector<size_t> others;
+      for (size_t j = 0; j < kCarriedStrings; ++j) {
+        if (j != s) others.push_back(j);
+      }
+      std::shuffle(others.begin(), others.end(), bench.rng());
+      for (size_t k = 0; k < others.size(); ++k) {
+        place(bench, p1, banks.strings[others[k]], 210 + 50 * k, std::min<size_t>(255 + 50 * k, p1.size() - 1));
+      }
+      size_t p1_result = results.size();
+      bench.send(flow.segment(p1));
+      drain_reporting(bench);
+      bench.wait_not_pending();
+
+      // The straddling copy is the event under near bounds, the second copy under far ones
+      if (p1_result < results.size()) {
+        const thr::PacketResult& result = results[p1_result];
+        const bool near = near_bounds(next_bank, s);
+        std::set<uint32_t> fired(result.rules.begin(), result.rules.end());
+        const bool seen = fired.count(carried_rule(next_bank, near ? 1 : 2, s)) &&
+                          !fired.count(carried_rule(next_bank, near ? 2 : 1, s));
+        if (!seen) ++missed;
+        (near ? near_straddles : far_straddles) += seen;
+        bench.check(seen, "P1 of round " + std::to_string(rounds) + " under bank image " + std::to_string(next_bank) +
+                              ": the model fires " + rules_text(fired) + ", expected rule " +
+                              std::to_string(carried_rule(next_bank, near ? 1 : 2, s)) + " of the " +
+                              (near ? "straddling copy" : "second copy") + " alone of its string's near and far rules");
+      } else {
+        bench.error("no model result for P1 of round " + std::to_string(rounds));
+      }
+
+      // Next round swaps back, so the shadow bank gets its image again
+      bench.load_tables(banks.built[1 - next_bank].image);
+      ++rounds;
+    }
+  }
+
+  uint64_t fired = bench.totals().rules - rules_before;
+  figure(bench, std::to_string(rounds) + " swaps between P0 and P1 of one flow: " + std::to_string(near_straddles) +
+                    " straddling copies fired under near bounds, " + std::to_string(far_straddles) +
+                    " second copies under far bounds, " + std::to_string(missed) + " missed in the model, " +
+                    std::to_string(fired) + " rules fired in the model, " + timer.text());
+  bench.check(near_straddles > 0 && far_straddles > 0, "no straddling string under one of the bounds");
+}
+
 }  // namespace
 
 void test_review_same_cycle_duplicates(Bench& bench) { same_cycle_duplicates(bench); }
@@ -759,5 +961,7 @@ void test_review_pure_acks_after_swap(Bench& bench) { pure_acks_after_swap(bench
 void test_review_fin_after_swap(Bench& bench) { fin_after_swap(bench); }
 
 void test_review_context_error_writes(Bench& bench) { context_error_writes(bench); }
+
+void test_review_carried_bounds(Bench& bench) { carried_bounds(bench); }
 
 }  // namespace thr_tb

@@ -37,6 +37,7 @@ void test_review_all_hits_distinct(Bench& bench);
 void test_review_pure_acks_after_swap(Bench& bench);
 void test_review_fin_after_swap(Bench& bench);
 void test_review_context_error_writes(Bench& bench);
+void test_review_carried_bounds(Bench& bench);
 
 namespace {
 
@@ -70,7 +71,6 @@ std::vector<TableSpec> table_specs() {
     specs.push_back({static_cast<uint8_t>(THR_TABLE_SIG(cls)), entries(THR_SIG_ENTRIES)});
     specs.push_back({static_cast<uint8_t>(THR_TABLE_LINK(cls)), entries(THR_LINK_ENTRIES)});
   }
-  specs.push_back({THR_TABLE_STRING, entries(THR_STRING_ENTRIES)});
   specs.push_back({THR_TABLE_RULE_LIST, entries(THR_RULE_LIST_ENTRIES)});
   specs.push_back({THR_TABLE_RULE, entries(THR_RULE_ENTRIES)});
   return specs;
@@ -80,7 +80,13 @@ std::vector<TableSpec> table_specs() {
 thr::TableWords random_entry(uint8_t selector, std::mt19937_64& rng) {
   thr::TableWords words{};
   auto draw = [&](uint32_t mask) { return static_cast<uint32_t>(rng()) & mask; };
-  const uint32_t bounds = THR_STRING_W1_LO_MASK | THR_STRING_W1_HI_MASK;
+
+  // Bounds and rule-list words with every field nonzero, so that a field lost on its way shows
+  auto fields = [&](uint32_t low_mask, uint32_t high_mask) {
+    uint32_t word = 0;
+    while ((word & low_mask) == 0 || (word & high_mask) == 0) word = draw(low_mask | high_mask);
+    return word;
+  };
   if (selector == THR_TABLE_ADDRESS) {
     for (int w = 0; w < 4; ++w) words[w] = draw(~0u);
     words[4] = draw(THR_ADDRESS_W4_PREFIX_LEN_MASK | THR_ADDRESS_W4_IPV6_MASK | THR_ADDRESS_W4_VALID_MASK);
@@ -101,6 +107,7 @@ thr::TableWords random_entry(uint8_t selector, std::mt19937_64& rng) {
     words[0] = draw(THR_SHORT_W0_BYTE0_MASK | THR_SHORT_W0_BYTE1_MASK | THR_SHORT_W0_BYTE2_MASK |
                     THR_SHORT_W0_LEN_MASK);
     words[1] = draw(THR_SHORT_W1_LO_MASK | THR_SHORT_W1_HI_MASK);
+    words[2] = fields(THR_SHORT_W2_LIST_PTR_MASK, THR_SHORT_W2_LIST_COUNT_MASK);
   } else if (selector >= THR_TABLE_BLOOM(0, 0) && selector <= THR_TABLE_BLOOM(2, 3)) {
     words[0] = draw(~0u);
   } else if (selector >= THR_TABLE_DISP(0) && selector <= THR_TABLE_DISP(2)) {
@@ -113,11 +120,10 @@ thr::TableWords random_entry(uint8_t selector, std::mt19937_64& rng) {
     for (int b = 0; b < std::min(length, kept[cls]); ++b) {
       words[THR_SIG_BYTE_WORD(b)] |= draw(0xff) << THR_SIG_BYTE_SHIFT(b);
     }
+    words[17] = fields(THR_SIG_W17_LIST_PTR_MASK, THR_SIG_W17_LIST_COUNT_MASK);
+    words[18] = fields(THR_SIG_W18_LO_MASK, THR_SIG_W18_HI_MASK);
   } else if (selector >= THR_TABLE_LINK(0) && selector <= THR_TABLE_LINK(2)) {
     words[0] = draw(THR_LINK_W0_NEXT_MASK | THR_LINK_W0_VALID_MASK);
-  } else if (selector == THR_TABLE_STRING) {
-    words[0] = draw(THR_STRING_W0_LIST_PTR_MASK | THR_STRING_W0_LIST_COUNT_MASK);
-    words[1] = draw(bounds);
   } else if (selector == THR_TABLE_RULE_LIST) {
     const uint32_t column = THR_COLUMN_VALID_MASK | THR_COLUMN_SLOT_MASK | THR_COLUMN_RULE_MASK;
     for (uint32_t i = 0; i < 4; ++i) {
@@ -303,8 +309,8 @@ void test_registers(Bench& bench) {
   for (const Spec& spec : specs) {
     if (spec.access == 'O') bench.reg_read(spec.address, kSlverr);
   }
-  const uint16_t unlisted[] = {0x00c, 0x014, 0x02c, 0x034, 0x038, 0x03c, 0x050, 0x07c, 0x0c8,
-                               0x0fc, 0x1b8, 0x1fc, 0x200, 0x400, 0x1000, 0xfffc, 0x002, 0x012};
+  const uint16_t unlisted[] = {0x00c, 0x014, 0x02c, 0x034, 0x038, 0x03c, 0x050, 0x07c, 0x0cc,
+                               0x0fc, 0x1b8, 0x1fc, 0x200, 0x400, 0x1000, 0xfffc, 0x002, 0x012, 0x0ca};
   for (uint16_t address : unlisted) {
     bench.reg_read(address, kSlverr);
     bench.reg_write(address, static_cast<uint32_t>(bench.draw()), kSlverr);
@@ -409,6 +415,231 @@ void write_and_read(Bench& bench, uint32_t table, uint32_t index, const thr::Tab
   thr::TableWords seen = bench.read_entry(static_cast<uint8_t>(table), index);
   bench.check(seen == words, std::string(what) + " reads back " + words_text(seen) + ", written " + words_text(words));
 }
+
+// Two banks over the same strings
+
+constexpr size_t kTwoBankPayload = 480;
+
+// Strings of every Bloom class and two short ones, each given other bounds and rule lists by each
+// bank. A packet holds every string twice, so the bounds decide which copy, if any, is the event.
+// A decoy string that no packet holds names a rule of its own.
+struct TwoBanks {
+  std::vector<std::vector<uint8_t>> strings;
+  std::vector<uint8_t> decoy;
+  std::vector<uint32_t> first_end;
+  std::vector<uint32_t> second_end;
+  std::vector<uint8_t> filler;  // bytes that no string holds
+  std::array<thr::RuleSet, 2> sets;
+  std::array<thr::BuiltTables, 2> built;
+};
+
+// Give the class-1 string a second entry in its bucket under an ID of the short entries, with the
+// decoy's rule list. Such an entry loads nothing, so the decoy's rule must never fire.
+void add_short_id_entry(thr::BuiltTables& built) {
+  const uint32_t class_string = built.string_ids[1];
+  const uint32_t decoy = built.string_ids.back();
+  uint32_t rogue_id = THR_STRINGS - 1;
+  while (std::count(built.string_ids.begin(), built.string_ids.end(), rogue_id)) --rogue_id;
+  ImageIndex image(built.image);
+  uint8_t table = 0;
+  uint32_t index = 0;
+  uint8_t decoy_table = 0;
+  uint32_t decoy_index = 0;
+  if (!image.signature_of(class_string, table, index) || !image.signature_of(decoy, decoy_table, decoy_index)) {
+    throw TestFailure("the table builder placed no signature entry for the class-1 or the decoy string");
+  }
+  thr::TableWords words = image.at(table, index);
+  words[0] = (words[0] & ~THR_SIG_W0_STRING_ID_MASK) | THR_PUT(THR_SIG_W0_STRING_ID, rogue_id);
+  words[17] = image.at(decoy_table, decoy_index)[17];
+  words[18] = THR_PUT(THR_SIG_W18_LO, 0) | THR_PUT(THR_SIG_W18_HI, kNoLimit);
+  const uint32_t bucket = index / THR_BUCKET_ENTRIES;
+  for (thr::TableEntry& entry : built.image) {
+    if (entry.table == table && entry.index / THR_BUCKET_ENTRIES == bucket && !THR_GET(entry.words[0], THR_SIG_W0_VALID)) {
+      entry.words = words;
+      return;
+    }
+  }
+  throw TestFailure("no free signature entry in bucket " + std::to_string(bucket) + " of the class-1 string");
+}
+
+TwoBanks two_banks(Bench& bench) {
+  TwoBanks banks;
+  const size_t lengths[] = {5, 11, 24, 2, 3};
+  std::set<uint8_t> used;
+  auto unused_bytes = [&](size_t count) {
+    std::vector<uint8_t> bytes(count);
+    for (auto& byte : bytes) {
+      do {
+        byte = static_cast<uint8_t>(bench.draw());
+      } while (used.count(byte));
+      used.insert(byte);
+    }
+    return bytes;
+  };
+  for (size_t i = 0; i < std::size(lengths); ++i) {
+    banks.strings.push_back(unused_bytes(lengths[i]));
+    banks.first_end.push_back(static_cast<uint32_t>(30 + 40 * i));
+    banks.second_end.push_back(static_cast<uint32_t>(260 + 40 * i));
+  }
+  banks.decoy = unused_bytes(9);
+  for (uint32_t byte = 0; byte < 256; ++byte) {
+    if (!used.count(static_cast<uint8_t>(byte))) banks.filler.push_back(static_cast<uint8_t>(byte));
+  }
+
+  // Event at the first copy, at the second copy or none
+  const int modes[2][5] = {{0, 1, 0, 2, 1}, {1, 0, 1, 1, 2}};
+  for (int bank = 0; bank < 2; ++bank) {
+    thr::RuleSet& set = banks.sets[bank];
+    const uint32_t base = bank ? 140 : 40;
+    for (uint32_t i = 0; i < banks.strings.size(); ++i) {
+      const uint32_t first = banks.first_end[i];
+      const uint32_t second = banks.second_end[i];
+      thr::StringSpec spec;
+      spec.bytes = banks.strings[i];
+      if (modes[bank][i] == 0) {
+        spec.lo = pick(bench.rng(), 0, first);
+        spec.hi = pick(bench.rng(), first, second - 1);
+      } else if (modes[bank][i] == 1) {
+        spec.lo = pick(bench.rng(), first + 1, second);
+        spec.hi = pick(bench.rng(), 0, 1) ? kNoLimit : pick(bench.rng(), second, 9000);
+      } else {
+        spec.lo = pick(bench.rng(), first + 1, second - 1);
+        spec.hi = pick(bench.rng(), spec.lo, second - 1);
+      }
+      set.strings.push_back(spec);
+
+      // Any event, an event at the first copy, an event at the second copy
+      set.rules.push_back(thr::RuleSpec{base + i, 0, {{i, 0, kNoLimit}}});
+      set.rules.push_back(thr::RuleSpec{base + 10 + i, 0, {{i, first, first}}});
+      set.rules.push_back(thr::RuleSpec{base + 20 + i, 0, {{i, second, second}}});
+    }
+    set.rules.push_back(thr::RuleSpec{base + 30, 0, {{0, 0, kNoLimit}, {1, 0, kNoLimit}, {2, 0, kNoLimit}, {3, 0, kNoLimit}}});
+    set.strings.push_back({banks.decoy, 0, kNoLimit});
+    set.rules.push_back(thr::RuleSpec{base + 40, 0, {{static_cast<uint32_t>(banks.strings.size()), 0, kNoLimit}}});
+    set.classes.push_back(thr::ClassSpec{});
+    banks.built[bank] = build_with_seed(bench, set, bench.table_seed);
+  }
+  add_short_id_entry(banks.built[1]);
+  return banks;
+}
+
+// Payload of filler bytes with both copies of every string
+std::vector<uint8_t> two_bank_payload(Bench& bench, const TwoBanks& banks) {
+  std::vector<uint8_t> payload(kTwoBankPayload);
+  for (auto& byte : payload) byte = banks.filler[bench.draw() % banks.filler.size()];
+  for (size_t i = 0; i < banks.strings.size(); ++i) {
+    const std::vector<uint8_t>& bytes = banks.strings[i];
+    for (uint32_t end : {banks.first_end[i], banks.second_end[i]}) {
+      std::copy(bytes.begin(), bytes.end(), payload.begin() + static_cast<std::ptrdiff_t>(end + 1 - bytes.size()));
+    }
+  }
+  return payload;
+}
+
+Frame two_bank_frame(Bench& bench, const TwoBanks& banks) {
+  uint16_t port = static_cast<uint16_t>(1024 + bench.draw() % 4096);
+  Frame frame = tcp_frame({10, 3, 0, 1}, {10, 3, 0, 2}, port, 80, static_cast<uint32_t>(bench.draw()), 0x18,
+                          two_bank_payload(bench, banks));
+  frame.summary = "both copies of every string, " + frame.summary;
+  return frame;
+}
+
+// Bounds and rule lists of each string, decoded from the built image through the header
+void check_built_fields(Bench& bench, const TwoBanks& banks) {
+  for (int bank = 0; bank < 2; ++bank) {
+    ImageIndex image(banks.built[bank].image);
+    std::vector<std::set<std::pair<uint32_t, uint32_t>>> pairs = set_pairs(banks.sets[bank]);
+    for (size_t i = 0; i < banks.strings.size(); ++i) {
+      const thr::StringSpec& spec = banks.sets[bank].strings[i];
+      const uint32_t id = banks.built[bank].string_ids[i];
+      StringFields fields = string_fields(image, id);
+      std::string what = "bank image " + std::to_string(bank) + ", string " + std::to_string(id);
+      bench.check(fields.found, what + ": no entry holds it");
+      bench.check(fields.lo == spec.lo && fields.hi == spec.hi,
+                  what + ": bounds read [" + std::to_string(fields.lo) + ", " + std::to_string(fields.hi) +
+                      "], built with [" + std::to_string(spec.lo) + ", " + std::to_string(spec.hi) + "]");
+      bench.check(list_pairs(image, fields.pointer, fields.count) == pairs[i],
+                  what + ": rule list of " + std::to_string(fields.count) + " words at " +
+                      std::to_string(fields.pointer) + " does not name the rules of the set");
+    }
+  }
+}
+
+// Read back the entries of every string and their rule-list words from the shadow bank
+void read_back_fields(Bench& bench, const TwoBanks& banks, int bank, const std::string& when) {
+  ImageIndex image(banks.built[bank].image);
+  int entries = 0;
+  for (size_t i = 0; i < banks.strings.size(); ++i) {
+    StringFields fields = string_fields(image, banks.built[bank].string_ids[i]);
+    std::vector<std::pair<uint8_t, uint32_t>> reads = {{fields.table, fields.index}};
+    for (uint32_t word = 0; word < fields.count; ++word) {
+      reads.push_back({THR_TABLE_RULE_LIST, (fields.pointer + word) % THR_RULE_LIST_ENTRIES});
+    }
+    for (const auto& [table, index] : reads) {
+      thr::TableWords seen = bench.read_entry(table, index);
+      thr::TableWords want = image.at(table, index);
+      bench.check(seen == want, when + ": table " + hex(table) + "[" + std::to_string(index) + "] reads " +
+                                    words_text(seen) + ", expected " + words_text(want));
+      ++entries;
+    }
+  }
+  bench.note(when + ": " + std::to_string(entries) + " entries read back from bank image " + std::to_string(bank));
+}
+
+// Every inspected packet's rules in the model, against what its generation's fields give
+class FieldWatch {
+ public:
+  FieldWatch(Bench& bench, const TwoBanks& banks) : bench_(bench), banks_(banks) {
+    for (int bank = 0; bank < 2; ++bank) {
+      images_[bank] = std::make_unique<ImageIndex>(banks.built[bank].image);
+      fields_[bank] = set_fields(*images_[bank], banks.built[bank].string_ids);
+    }
+    bench.ingress_hook = [this](const Frame& frame, const thr::PacketResult& result) { look(frame, result); };
+  }
+  ~FieldWatch() { bench_.ingress_hook = nullptr; }
+
+  // Image that the next generation holds
+  void next_generation(int bank) { bank_of_[bench_.model().gen_number() + 1] = bank; }
+
+  void report(const std::string& what) {
+    for (int bank = 0; bank < 2; ++bank) {
+      bench_.note(what + ": " + std::to_string(packets_[bank]) + " packets under bank image " + std::to_string(bank) +
+                  ", rules " + rules_text(fired_[bank]));
+      bench_.check(packets_[bank] > 0, what + ": no packet under bank image " + std::to_string(bank));
+      bench_.check(!fired_[bank].empty(), what + ": no rule fired under bank image " + std::to_string(bank));
+      bench_.check(told_apart_[bank] == packets_[bank],
+                   what + ": " + std::to_string(packets_[bank] - told_apart_[bank]) + " packets under bank image " +
+                       std::to_string(bank) + " fire the same rules with the other bank's bounds");
+    }
+  }
+
+ private:
+  void look(const Frame& frame, const thr::PacketResult& result) {
+    if (result.parse.not_inspected) return;
+    auto found = bank_of_.find(result.gen);
+    if (found == bank_of_.end()) return;
+    const int bank = found->second;
+    const std::vector<uint8_t>& payload = result.parse.payload;
+    std::set<uint32_t> model(result.rules.begin(), result.rules.end());
+    std::set<uint32_t> want = rules_from_fields(*images_[bank], fields_[bank], banks_.strings, {}, payload);
+    std::set<uint32_t> mixed = rules_with_bounds(*images_[bank], fields_[bank], fields_[1 - bank], banks_.strings, {}, payload);
+    bench_.check(model == want, frame.summary + " in generation " + std::to_string(result.gen) + ": the model fires " +
+                                    rules_text(model) + ", the fields of bank image " + std::to_string(bank) +
+                                    " give " + rules_text(want));
+    ++packets_[bank];
+    if (mixed != want) ++told_apart_[bank];
+    fired_[bank].insert(want.begin(), want.end());
+  }
+
+  Bench& bench_;
+  const TwoBanks& banks_;
+  std::array<std::unique_ptr<ImageIndex>, 2> images_;
+  std::array<std::vector<StringFields>, 2> fields_;
+  std::map<uint32_t, int> bank_of_;
+  std::array<uint64_t, 2> packets_{};
+  std::array<uint64_t, 2> told_apart_{};
+  std::array<std::set<uint32_t>, 2> fired_;
+};
 
 void test_register_header(Bench& bench) {
   const thr::Build& build = bench.build();
@@ -571,12 +802,15 @@ void test_register_header(Bench& bench) {
   short_put[0] = THR_PUT(THR_SHORT_W0_BYTE0, 0x41) | THR_PUT(THR_SHORT_W0_BYTE1, 0x7e) |
                  THR_PUT(THR_SHORT_W0_BYTE2, 0x09) | THR_PUT(THR_SHORT_W0_LEN, 3);
   short_put[1] = THR_PUT(THR_SHORT_W1_LO, 3) | THR_PUT(THR_SHORT_W1_HI, 900);
+  const uint32_t short_pointer = THR_GET(short_words[2], THR_SHORT_W2_LIST_PTR);
+  short_put[2] = THR_PUT(THR_SHORT_W2_LIST_PTR, short_pointer) | THR_PUT(THR_SHORT_W2_LIST_COUNT, 1);
   bench.check(short_put == short_words, "short entry from the header " + words_text(short_put) +
                                             ", from the table builder " + words_text(short_words));
   write_and_read(bench, THR_TABLE_SHORT, short_index, short_put, "short entry");
 
-  // Verifier, signature entry of the class-1 string
+  // Verifier, signature entry of the class-1 string with its bounds and rule list
   bool found = false;
+  uint32_t long_pointer = 0;
   for (const thr::TableEntry& entry : built.image) {
     if (entry.table != THR_TABLE_SIG(1) || !THR_GET(entry.words[0], THR_SIG_W0_VALID) ||
         THR_GET(entry.words[0], THR_SIG_W0_STRING_ID) != long_id) {
@@ -589,12 +823,21 @@ void test_register_header(Bench& bench) {
       uint32_t byte = (entry.words[THR_SIG_BYTE_WORD(b)] >> THR_SIG_BYTE_SHIFT(b)) & 0xff;
       bench.check(byte == long_string.bytes[b], "signature byte " + std::to_string(b) + " reads " + hex(byte));
     }
-    write_and_read(bench, entry.table, entry.index, entry.words, "signature entry");
+    bench.check(THR_GET(entry.words[18], THR_SIG_W18_LO) == 12 && THR_GET(entry.words[18], THR_SIG_W18_HI) == 4000 &&
+                    THR_GET(entry.words[17], THR_SIG_W17_LIST_COUNT) == 1,
+                "signature entry bounds and list fields " + words_text(entry.words));
+    long_pointer = THR_GET(entry.words[17], THR_SIG_W17_LIST_PTR);
+    thr::TableWords sig_put = entry.words;
+    sig_put[17] = THR_PUT(THR_SIG_W17_LIST_PTR, long_pointer) | THR_PUT(THR_SIG_W17_LIST_COUNT, 1);
+    sig_put[18] = THR_PUT(THR_SIG_W18_LO, 12) | THR_PUT(THR_SIG_W18_HI, 4000);
+    bench.check(sig_put == entry.words, "signature entry from the header " + words_text(sig_put) +
+                                            ", from the table builder " + words_text(entry.words));
+    write_and_read(bench, entry.table, entry.index, sig_put, "signature entry");
     break;
   }
   bench.check(found, "no signature entry holds string " + std::to_string(long_id));
 
-  // Correlator, rule entry, string entry and rule-list column
+  // Correlator, rule entry and the rule-list columns of both strings
   thr::TableWords rule_words = image_entry(built.image, THR_TABLE_RULE, rule_id);
   thr::TableWords rule_put{};
   rule_put[0] = THR_PUT(THR_RULE_W0_VALID, 1) | THR_PUT(THR_RULE_W0_SLOT_MASK, 3) | THR_PUT(THR_RULE_W0_CLASS, 1);
@@ -603,20 +846,18 @@ void test_register_header(Bench& bench) {
   bench.check(rule_put == rule_words, "rule entry from the header " + words_text(rule_put) +
                                           ", from the table builder " + words_text(rule_words));
   write_and_read(bench, THR_TABLE_RULE, rule_id, rule_put, "rule entry");
-  thr::TableWords string_words = image_entry(built.image, THR_TABLE_STRING, long_id);
-  bench.check(THR_GET(string_words[1], THR_STRING_W1_LO) == 12 && THR_GET(string_words[1], THR_STRING_W1_HI) == 4000 &&
-                  THR_GET(string_words[0], THR_STRING_W0_LIST_COUNT) == 1,
-              "string entry fields " + words_text(string_words));
-  uint32_t pointer = THR_GET(string_words[0], THR_STRING_W0_LIST_PTR);
-  thr::TableWords list_words = image_entry(built.image, THR_TABLE_RULE_LIST, pointer);
-  uint32_t position = rule_id % 4;
-  uint32_t column = (list_words[THR_RULE_LIST_COLUMN_WORD(position)] >> THR_RULE_LIST_COLUMN_SHIFT(position)) &
-                    THR_RULE_LIST_COLUMN_MASK;
-  bench.check(column == thr_column(rule_id, 1) && thr_column_rule(column, position) == rule_id &&
-                  THR_GET(column, THR_COLUMN_SLOT) == 1,
-              "rule-list column " + hex(column) + " does not name rule " + std::to_string(rule_id) + " slot 1");
-  write_and_read(bench, THR_TABLE_STRING, long_id, string_words, "string entry");
-  write_and_read(bench, THR_TABLE_RULE_LIST, pointer, list_words, "rule-list word");
+  bench.check(short_pointer != long_pointer, "both strings share rule-list word " + std::to_string(long_pointer));
+  const uint32_t position = rule_id % 4;
+  for (const auto& [pointer, slot] : {std::pair<uint32_t, uint32_t>{long_pointer, 1}, {short_pointer, 0}}) {
+    thr::TableWords list_words = image_entry(built.image, THR_TABLE_RULE_LIST, pointer);
+    uint32_t column = (list_words[THR_RULE_LIST_COLUMN_WORD(position)] >> THR_RULE_LIST_COLUMN_SHIFT(position)) &
+                      THR_RULE_LIST_COLUMN_MASK;
+    bench.check(column == thr_column(rule_id, slot) && thr_column_rule(column, position) == rule_id &&
+                    THR_GET(column, THR_COLUMN_SLOT) == slot,
+                "rule-list column " + hex(column) + " does not name rule " + std::to_string(rule_id) + " slot " +
+                    std::to_string(slot));
+    write_and_read(bench, THR_TABLE_RULE_LIST, pointer, list_words, "rule-list word");
+  }
 
   // Generation fields and one counter, through a few frames
   bench.note("generation fields and a counter");
@@ -651,6 +892,26 @@ void test_register_header(Bench& bench) {
   bench.check(packets == 5 && counted == bytes, "counters read " + std::to_string(packets) + " packets and " +
                                                     std::to_string(counted) + " bytes, sent 5 and " +
                                                     std::to_string(bytes));
+
+  // Bounds and rule lists of both banks across a swap, one packet under each
+  bench.note("bounds and rule lists of both banks");
+  TwoBanks banks = two_banks(bench);
+  check_built_fields(bench, banks);
+  FieldWatch watch(bench, banks);
+  bench.load_tables(banks.built[0].image);
+  read_back_fields(bench, banks, 0, "first bank before its swap");
+  watch.next_generation(0);
+  bench.swap();
+  bench.load_tables(banks.built[1].image);
+  read_back_fields(bench, banks, 1, "second bank before its swap");
+  bench.send(two_bank_frame(bench, banks));
+  bench.drain();
+  watch.next_generation(1);
+  bench.swap();
+  read_back_fields(bench, banks, 0, "first bank after both swaps");
+  bench.send(two_bank_frame(bench, banks));
+  bench.drain();
+  watch.report("one packet under each bank");
 }
 
 void test_table_access(Bench& bench) {
@@ -718,10 +979,16 @@ void test_table_access(Bench& bench) {
     expect_refused(spec.selector, spec.entries, 1, "write of " + table + " at index " + std::to_string(spec.entries));
     expect_refused(spec.selector, spec.entries, 2, "read of " + table + " at index " + std::to_string(spec.entries));
   }
-  const uint8_t unknown[] = {0x00, 0x04, 0x0f, 0x12, 0x2c, 0x2f, 0x33, 0x37, 0x3b, 0x3f, 0x43, 0x80, 0xff};
+  const uint8_t unknown[] = {0x00, 0x04, 0x0f, 0x12, 0x2c, 0x2f, 0x33, 0x37, 0x3b, 0x3f, 0x40, 0x43, 0x80, 0xff};
   for (uint8_t selector : unknown) {
     expect_refused(selector, 0, 1, "write of unknown table " + hex(selector));
     expect_refused(selector, 0, 2, "read of unknown table " + hex(selector));
+  }
+
+  // Selector 0x40 names no table at any index
+  for (uint32_t index : {1u, THR_STRINGS - 1, 0xffffu}) {
+    expect_refused(0x40, index, 1, "write of table 0x40 at index " + std::to_string(index));
+    expect_refused(0x40, index, 2, "read of table 0x40 at index " + std::to_string(index));
   }
   for (uint32_t command : {0u, 3u, 0xffffffffu}) {
     expect_refused(THR_TABLE_ADDRESS, 0, command, "command value " + hex(command));
@@ -734,6 +1001,21 @@ void test_table_access(Bench& bench) {
   // Refused writes left every entry alone
   bench.note("reading back after refused commands");
   compare_all("after refused commands");
+
+  // The other bank takes new entries at the same indexes across a swap, and the first bank keeps its own
+  bench.note("both banks across a swap");
+  bench.swap();
+  for (auto [selector, index] : written) {
+    thr::TableWords words = random_entry(selector, bench.rng());
+    int resp = bench.table_command(selector, index, 1, &words);
+    bench.check(resp == kOkay, "write of table " + hex(selector) + "[" + std::to_string(index) + "] in the other bank refused");
+    if (resp == kOkay) model.table_write(selector, index, words);
+  }
+  compare_all("other bank");
+  bench.swap();
+  compare_all("first bank after two swaps");
+  bench.swap();
+  compare_all("other bank after three swaps");
 }
 
 void test_generation(Bench& bench) {
@@ -828,6 +1110,27 @@ void test_generation(Bench& bench) {
   bench.drain();
   bench.wait_not_pending();
   bench.check(bench.reg_read(THR_REG_GEN_NUMBER) == 3, "GEN_NUMBER not 3 after the third swap");
+
+  // Bounds and rule lists of both banks, swapped while packets of the first bank are inside
+  bench.note("bounds and rule lists of both banks under traffic");
+  TwoBanks banks = two_banks(bench);
+  check_built_fields(bench, banks);
+  FieldWatch watch(bench, banks);
+  bench.load_tables(banks.built[0].image);
+  read_back_fields(bench, banks, 0, "first bank before its swap");
+  watch.next_generation(0);
+  bench.swap();
+  bench.load_tables(banks.built[1].image);
+  read_back_fields(bench, banks, 1, "second bank before its swap");
+  before = bench.ingress_packets();
+  for (int i = 0; i < 24; ++i) bench.send(two_bank_frame(bench, banks));
+  while (bench.ingress_packets() < before + 10) bench.tick();
+  watch.next_generation(1);
+  bench.reg_write(THR_REG_GEN_CTRL, 1);
+  bench.drain();
+  bench.wait_not_pending();
+  read_back_fields(bench, banks, 0, "first bank after the swap under traffic");
+  watch.report("swap under traffic");
 }
 
 // Strings of every class length range, drawn at random
@@ -1688,7 +1991,7 @@ struct Test {
 const std::vector<Test>& tests() {
   static const std::vector<Test> list = {
       {"registers", test_registers, 200000},
-      {"register_header", test_register_header, 400000},
+      {"register_header", test_register_header, 2000000},
       {"table_access", test_table_access, 400000},
       {"generation", test_generation, 3000000},
       {"swap_traffic", test_swap_traffic, 4000000},
@@ -1721,6 +2024,7 @@ const std::vector<Test>& tests() {
       {"review_pure_acks_after_swap", test_review_pure_acks_after_swap, 4000000},
       {"review_fin_after_swap", test_review_fin_after_swap, 2000000},
       {"review_context_error_writes", test_review_context_error_writes, 2000000},
+      {"review_carried_bounds", test_review_carried_bounds, 4000000},
   };
   return list;
 }

@@ -257,6 +257,173 @@ inline BucketMap bucket_map(const thr::BuiltTables& built, int cls) {
   return map;
 }
 
+// Entries of an image by table and index
+class ImageIndex {
+ public:
+  explicit ImageIndex(const thr::TableImage& image) {
+    for (const thr::TableEntry& entry : image) entries_[key(entry.table, entry.index)] = &entry.words;
+  }
+
+  // Entry words, zero when the image does not hold the entry
+  thr::TableWords at(uint32_t table, uint32_t index) const {
+    auto found = entries_.find(key(table, index));
+    return found == entries_.end() ? thr::TableWords{} : *found->second;
+  }
+
+  // Valid signature entry that holds a string ID, as table and index
+  bool signature_of(uint32_t string_id, uint8_t& table, uint32_t& index) const {
+    table = static_cast<uint8_t>(THR_TABLE_SIG(string_id / THR_CLASS_STRINGS));
+    for (uint32_t entry = 0; entry < THR_SIG_ENTRIES; ++entry) {
+      thr::TableWords words = at(table, entry);
+      if (THR_GET(words[0], THR_SIG_W0_VALID) && THR_GET(words[0], THR_SIG_W0_STRING_ID) == string_id) {
+        index = entry;
+        return true;
+      }
+    }
+    return false;
+  }
+
+ private:
+  static uint32_t key(uint32_t table, uint32_t index) { return table << 16 | index; }
+  std::map<uint32_t, const thr::TableWords*> entries_;
+};
+
+// Bounds and rule list of one string, from its signature or short entry
+struct StringFields {
+  bool found = false;
+  uint8_t table = 0;
+  uint32_t index = 0;
+  uint32_t lo = 0;
+  uint32_t hi = 0;
+  uint32_t pointer = 0;
+  uint32_t count = 0;
+};
+
+inline StringFields string_fields(const ImageIndex& image, uint32_t string_id) {
+  StringFields fields;
+  if (string_id >= THR_STRING_ID_SHORT) {
+    fields.found = string_id < THR_STRINGS;
+    fields.table = THR_TABLE_SHORT;
+    fields.index = string_id - THR_STRING_ID_SHORT;
+    thr::TableWords words = image.at(fields.table, fields.index);
+    fields.lo = THR_GET(words[1], THR_SHORT_W1_LO);
+    fields.hi = THR_GET(words[1], THR_SHORT_W1_HI);
+    fields.pointer = THR_GET(words[2], THR_SHORT_W2_LIST_PTR);
+    fields.count = THR_GET(words[2], THR_SHORT_W2_LIST_COUNT);
+    return fields;
+  }
+  fields.found = image.signature_of(string_id, fields.table, fields.index);
+  if (!fields.found) return fields;
+  thr::TableWords words = image.at(fields.table, fields.index);
+  fields.lo = THR_GET(words[18], THR_SIG_W18_LO);
+  fields.hi = THR_GET(words[18], THR_SIG_W18_HI);
+  fields.pointer = THR_GET(words[17], THR_SIG_W17_LIST_PTR);
+  fields.count = THR_GET(words[17], THR_SIG_W17_LIST_COUNT);
+  return fields;
+}
+
+// (rule, slot) pairs that a run of rule-list words names
+inline std::set<std::pair<uint32_t, uint32_t>> list_pairs(const ImageIndex& image, uint32_t pointer, uint32_t count) {
+  std::set<std::pair<uint32_t, uint32_t>> pairs;
+  for (uint32_t word = 0; word < count; ++word) {
+    thr::TableWords words = image.at(THR_TABLE_RULE_LIST, (pointer + word) % THR_RULE_LIST_ENTRIES);
+    for (uint32_t position = 0; position < 4; ++position) {
+      uint32_t column = (words[THR_RULE_LIST_COLUMN_WORD(position)] >> THR_RULE_LIST_COLUMN_SHIFT(position)) &
+                        THR_RULE_LIST_COLUMN_MASK;
+      if (THR_GET(column, THR_COLUMN_VALID)) {
+        pairs.insert({thr_column_rule(column, position), THR_GET(column, THR_COLUMN_SLOT)});
+      }
+    }
+  }
+  return pairs;
+}
+
+// (rule, slot) pairs that name each string of a rule set
+inline std::vector<std::set<std::pair<uint32_t, uint32_t>>> set_pairs(const thr::RuleSet& set) {
+  std::vector<std::set<std::pair<uint32_t, uint32_t>>> pairs(set.strings.size());
+  for (const thr::RuleSpec& rule : set.rules) {
+    for (uint32_t slot = 0; slot < rule.slots.size(); ++slot) pairs[rule.slots[slot].string_index].insert({rule.rule_id, slot});
+  }
+  return pairs;
+}
+
+// Fields of every string of a set under one image
+inline std::vector<StringFields> set_fields(const ImageIndex& image, const std::vector<uint32_t>& string_ids) {
+  std::vector<StringFields> fields;
+  for (uint32_t id : string_ids) fields.push_back(string_fields(image, id));
+  return fields;
+}
+
+// Rules that an image fires for a packet of header class 0, with the bounds and rule lists given
+// per string, following the Search and Rules sections. The tail bytes stand in front of the
+// payload at negative positions.
+inline std::set<uint32_t> rules_from_fields(const ImageIndex& image, const std::vector<StringFields>& fields,
+                                            const std::vector<std::vector<uint8_t>>& strings,
+                                            const std::vector<uint8_t>& tail, const std::vector<uint8_t>& payload) {
+  std::vector<uint8_t> buffer = tail;
+  buffer.insert(buffer.end(), payload.begin(), payload.end());
+  const long tail_length = static_cast<long>(tail.size());
+  const long payload_length = static_cast<long>(payload.size());
+
+  // Event of each string, its first occurrence ending at or after LO, kept when at or below HI
+  std::map<std::pair<uint32_t, uint32_t>, std::vector<long>> slot_events;
+  for (size_t i = 0; i < strings.size(); ++i) {
+    if (!fields[i].found) continue;
+    const std::vector<uint8_t>& bytes = strings[i];
+    const long length = static_cast<long>(bytes.size());
+    for (long start = 0; start + length <= static_cast<long>(buffer.size()); ++start) {
+      long end = start - tail_length + length - 1;
+      if (end < 0 || end < static_cast<long>(fields[i].lo) || end >= payload_length) continue;
+      if (!std::equal(bytes.begin(), bytes.end(), buffer.begin() + start)) continue;
+      if (end <= static_cast<long>(fields[i].hi)) {
+        for (const auto& pair : list_pairs(image, fields[i].pointer, fields[i].count)) slot_events[pair].push_back(end);
+      }
+      break;
+    }
+  }
+
+  // Rules of class 0 whose every slot of the mask holds an event inside its window
+  std::set<uint32_t> fired;
+  std::set<uint32_t> named;
+  for (const auto& item : slot_events) named.insert(item.first.first);
+  for (uint32_t rule : named) {
+    thr::TableWords words = image.at(THR_TABLE_RULE, rule);
+    uint32_t mask = THR_GET(words[0], THR_RULE_W0_SLOT_MASK);
+    if (!THR_GET(words[0], THR_RULE_W0_VALID) || mask == 0 || THR_GET(words[0], THR_RULE_W0_CLASS) != 0) continue;
+    bool satisfied = true;
+    for (uint32_t slot = 0; slot < 4 && satisfied; ++slot) {
+      if (!((mask >> slot) & 1)) continue;
+      uint32_t window = words[THR_RULE_WINDOW_WORD(slot)];
+      long lo = THR_GET(window, THR_RULE_WINDOW_LO);
+      long hi = THR_GET(window, THR_RULE_WINDOW_HI);
+      auto found = slot_events.find({rule, slot});
+      satisfied = found != slot_events.end() &&
+                  std::any_of(found->second.begin(), found->second.end(), [&](long end) { return end >= lo && end <= hi; });
+    }
+    if (satisfied) fired.insert(rule);
+  }
+  return fired;
+}
+
+// The same rules with the bounds of every string taken from other fields, as a design that mixed
+// up the banks would fire them
+inline std::set<uint32_t> rules_with_bounds(const ImageIndex& image, std::vector<StringFields> fields,
+                                            const std::vector<StringFields>& bounds,
+                                            const std::vector<std::vector<uint8_t>>& strings,
+                                            const std::vector<uint8_t>& tail, const std::vector<uint8_t>& payload) {
+  for (size_t i = 0; i < fields.size(); ++i) {
+    fields[i].lo = bounds[i].lo;
+    fields[i].hi = bounds[i].hi;
+  }
+  return rules_from_fields(image, fields, strings, tail, payload);
+}
+
+inline std::string rules_text(const std::set<uint32_t>& rules) {
+  std::string text;
+  for (uint32_t rule : rules) text += (text.empty() ? "" : " ") + std::to_string(rule);
+  return text.empty() ? "none" : text;
+}
+
 // Bloom class of a built string, or -1 for a short one
 inline int string_class(const Bench& bench, const thr::BuiltTables& built, size_t index) {
   uint32_t cls = built.string_ids[index] / static_cast<uint32_t>(bench.build().class_strings);

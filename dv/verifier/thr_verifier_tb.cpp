@@ -11,10 +11,12 @@
 #include <random>
 #include <set>
 #include <string>
+#include <tuple>
 #include <vector>
 
 #include "Vthr_verifier.h"
 #include "thr_build.h"
+#include "thr_model.h"
 #include "thr_table_builder.h"
 #include "thr_tables.h"
 #include "verilated.h"
@@ -24,9 +26,11 @@ namespace {
 const thr::Build kBuild = thr::Build::selected();
 #ifdef THR_SMALL
 constexpr int kStringIdW = 10;
+constexpr int kRuleListW = 11;
 constexpr int kLanes = 2;
 #else
 constexpr int kStringIdW = 12;
+constexpr int kRuleListW = 13;
 constexpr int kLanes = 4;
 #endif
 constexpr int kWindow[3] = {4, 8, 16};
@@ -47,15 +51,22 @@ constexpr int kCandPkt = 568;
 constexpr int kBeatValid = kLanes * kCandW;
 constexpr int kBeatPkt = kBeatValid + kLanes;
 constexpr int kBeatEnd = kBeatPkt + 16;
-constexpr int kEventW = kStringIdW + kPosW;
+constexpr int kCountW = 13;
+constexpr int kEventLo = 0;
+constexpr int kEventHi = kPosW;
+constexpr int kEventPointer = 2 * kPosW;
+constexpr int kEventCount = kEventPointer + kRuleListW;
+constexpr int kEventEnd = kEventCount + kCountW;
+constexpr int kEventId = kEventEnd + kPosW;
+constexpr int kEventW = kEventId + kStringIdW;
 constexpr int kOutValid = kEvents * kEventW;
 constexpr int kOutPkt = kOutValid + kEvents;
 constexpr int kOutBank = kOutPkt + 16;
 constexpr int kOutEnd = kOutBank + 1;
-constexpr int kReqIndex = 576;
-constexpr int kReqTable = 592;
-constexpr int kReqBank = 600;
-constexpr int kReqWrite = 601;
+constexpr int kReqIndex = 32 * thr::kTableWords;
+constexpr int kReqTable = kReqIndex + 16;
+constexpr int kReqBank = kReqTable + 8;
+constexpr int kReqWrite = kReqBank + 1;
 
 template <typename W>
 void put(W& wide, int lsb, int width, uint64_t value) {
@@ -89,32 +100,81 @@ struct Beat {
   std::vector<Candidate> cands = std::vector<Candidate>(kLanes);
 };
 
+// Confirmed event with the rule list and bounds it carries
 struct Event {
-  uint32_t id;
-  uint32_t end;
-  bool operator<(const Event& other) const {
-    return id != other.id ? id < other.id : end < other.end;
+  uint32_t id = 0;
+  uint32_t end = 0;
+  uint32_t pointer = 0;
+  uint32_t count = 0;
+  uint32_t lo = 0;
+  uint32_t hi = 0;
+  auto key() const { return std::make_tuple(id, end, pointer, count, lo, hi); }
+  bool operator<(const Event& other) const { return key() < other.key(); }
+  bool operator==(const Event& other) const { return key() == other.key(); }
+  std::string text() const {
+    char buffer[96];
+    snprintf(buffer, sizeof buffer, "%u@%u (list %u+%u, bounds %u..%u)", id, end, pointer, count, lo, hi);
+    return buffer;
   }
-  bool operator==(const Event& other) const { return id == other.id && end == other.end; }
 };
 
-// Strings of one bank keyed by class and window, for the independent check
+// Member of a prefix group with the fields its events carry
+struct Member {
+  uint32_t id;
+  std::vector<uint8_t> bytes;
+  Event fields;
+};
+
+// Strings of one bank keyed by class and window, for the independent check. The
+// bounds come from the rule set and the rule list from the builder's W17, whose
+// word count is checked against the rules.
 struct Reference {
-  std::map<std::vector<uint8_t>, std::vector<std::pair<uint32_t, std::vector<uint8_t>>>> groups[3];
+  std::map<std::vector<uint8_t>, std::vector<Member>> groups[3];
   std::vector<std::vector<uint8_t>> strings[3];
 
-  void load(const thr::RuleSet& set, const thr::BuiltTables& built, const std::set<uint32_t>& removed = {}) {
+  bool load(const thr::RuleSet& set, const thr::BuiltTables& built, std::string& error,
+            const std::set<uint32_t>& removed = {}) {
     for (auto& group : groups) group.clear();
     for (auto& list : strings) list.clear();
+
+    // Rule-list word of each string ID, from its signature entry
+    std::map<uint32_t, uint32_t> list_word;
+    for (const thr::TableEntry& entry : built.image)
+      if (entry.table >= thr::kTableSigBase && entry.table < thr::kTableSigBase + 3 && (entry.words[0] & 1))
+        list_word[entry.words[0] >> 16 & ((1u << kStringIdW) - 1)] = entry.words[thr::kSigListWord];
+
+    // Words each string's list needs, one a row of its busiest column
+    std::vector<std::array<uint32_t, 4>> columns(set.strings.size(), {0, 0, 0, 0});
+    for (const thr::RuleSpec& rule : set.rules)
+      for (const thr::SlotSpec& slot : rule.slots) columns[slot.string_index][rule.rule_id % 4]++;
+
     for (size_t i = 0; i < set.strings.size(); i++) {
-      if (removed.count(built.string_ids[i])) continue;
+      uint32_t id = built.string_ids[i];
+      if (removed.count(id)) continue;
       const auto& bytes = set.strings[i].bytes;
       int cls = bytes.size() >= 16 ? 2 : bytes.size() >= 8 ? 1 : bytes.size() >= 4 ? 0 : -1;
       if (cls < 0) continue;
+      auto word = list_word.find(id);
+      if (word == list_word.end()) {
+        error = "no signature entry holds string " + std::to_string(id);
+        return false;
+      }
+      Event fields;
+      fields.pointer = word->second & ((1u << kRuleListW) - 1);
+      fields.count = word->second >> 16 & 0x1fff;
+      fields.lo = set.strings[i].lo & 0x3fff;
+      fields.hi = set.strings[i].hi & 0x3fff;
+      uint32_t count = *std::max_element(columns[i].begin(), columns[i].end());
+      if (fields.count != count) {
+        error = "builder gives string " + std::to_string(id) + " a list of " + std::to_string(fields.count) +
+                " words, its rules need " + std::to_string(count);
+        return false;
+      }
       std::vector<uint8_t> window(bytes.begin(), bytes.begin() + kWindow[cls]);
-      groups[cls][window].push_back({built.string_ids[i], bytes});
+      groups[cls][window].push_back({id, bytes, fields});
       strings[cls].push_back(bytes);
     }
+    return true;
   }
 
   std::vector<Event> expect(const Candidate& cand) const {
@@ -122,12 +182,15 @@ struct Reference {
     std::vector<uint8_t> window(cand.bytes.begin(), cand.bytes.begin() + kWindow[cand.cls]);
     auto found = groups[cand.cls].find(window);
     if (found == groups[cand.cls].end()) return events;
-    for (const auto& [id, bytes] : found->second) {
-      int length = bytes.size();
+    for (const Member& member : found->second) {
+      int length = member.bytes.size();
       int end = cand.start + length - 1;
       if (end < 0 || length > cand.valid_bytes) continue;
-      if (!std::equal(bytes.begin(), bytes.end(), cand.bytes.begin())) continue;
-      events.push_back({id, (uint32_t)end});
+      if (!std::equal(member.bytes.begin(), member.bytes.end(), cand.bytes.begin())) continue;
+      Event event = member.fields;
+      event.id = member.id;
+      event.end = end;
+      events.push_back(event);
     }
     return events;
   }
@@ -135,7 +198,8 @@ struct Reference {
 
 class Bench {
  public:
-  Bench(int argc, char** argv, uint64_t seed) : rng_(seed) {
+  Bench(int argc, char** argv, uint64_t seed)
+      : rng_(seed), shadow_{thr::TableBank(kBuild), thr::TableBank(kBuild)} {
     context_ = std::make_unique<VerilatedContext>();
     context_->commandArgs(argc, argv);
     top_ = std::make_unique<Vthr_verifier>(context_.get());
@@ -164,22 +228,32 @@ class Bench {
     std::vector<const thr::TableEntry*> mine;
     for (const thr::TableEntry& entry : image) {
       if (entry.table == thr::kTableH3Seed || (entry.table >= thr::kTableDispBase && entry.table < 0x3b)) {
-        if (!command(true, bank, entry.table, entry.index, entry.words, nullptr, error)) return false;
+        if (!write(bank, entry, error)) return false;
         if (entry.table != thr::kTableH3Seed) mine.push_back(&entry);
       }
     }
-    for (size_t i = 0; i < mine.size(); i += 1 + uniform(0, 12)) {
-      const thr::TableEntry& entry = *mine[i];
-      thr::TableWords read{};
-      if (!command(false, bank, entry.table, entry.index, entry.words, &read, error)) return false;
-      thr::TableWords want = defined(entry);
-      if (read != want) {
-        char text[160];
-        snprintf(text, sizeof text, "readback of table 0x%02x index %u bank %d differs (W0 %08x, want %08x)",
-                 entry.table, entry.index, bank, read[0], want[0]);
-        error = text;
-        return false;
-      }
+    for (size_t i = 0; i < mine.size(); i += 1 + uniform(0, 12))
+      if (!read_back(bank, mine[i]->table, mine[i]->index, error)) return false;
+    return true;
+  }
+
+  // Write one entry and keep the model's copy of the bank
+  bool write(int bank, const thr::TableEntry& entry, std::string& error) {
+    return command(true, bank, entry.table, entry.index, entry.words, nullptr, error);
+  }
+
+  // Read one entry back and compare it with the model's bank, which keeps only the defined bits
+  bool read_back(int bank, uint8_t table, uint32_t index, std::string& error) {
+    thr::TableWords read{};
+    if (!command(false, bank, table, index, read, &read, error)) return false;
+    thr::TableWords want = shadow_[bank].read(table, index);
+    for (int word = 0; word < thr::kTableWords; word++) {
+      if (read[word] == want[word]) continue;
+      char text[160];
+      snprintf(text, sizeof text, "readback of table 0x%02x index %u bank %d differs in W%d (%08x, want %08x)",
+               table, index, bank, word, read[word], want[word]);
+      error = text;
+      return false;
     }
     return true;
   }
@@ -284,11 +358,9 @@ class Bench {
             error = "packet " + std::to_string(pkt) + ": " + std::to_string(seen.size()) +
                     " events, expected " + std::to_string(want.size());
             for (const Event& event : want)
-              if (!std::binary_search(seen.begin(), seen.end(), event))
-                error += ", missed " + std::to_string(event.id) + "@" + std::to_string(event.end);
+              if (!std::binary_search(seen.begin(), seen.end(), event)) error += ", missed " + event.text();
             for (const Event& event : seen)
-              if (!std::binary_search(want.begin(), want.end(), event))
-                error += ", false " + std::to_string(event.id) + "@" + std::to_string(event.end);
+              if (!std::binary_search(want.begin(), want.end(), event)) error += ", false " + event.text();
             return false;
           }
           local.events += seen.size();
@@ -312,8 +384,14 @@ class Bench {
           bank_checks_++;
           for (int slot = 0; slot < kEvents; slot++) {
             if (!(valid >> slot & 1)) continue;
-            Event event{(uint32_t)get(out, slot * kEventW + kPosW, kStringIdW),
-                        (uint32_t)get(out, slot * kEventW, kPosW)};
+            int base = slot * kEventW;
+            Event event;
+            event.id = get(out, base + kEventId, kStringIdW);
+            event.end = get(out, base + kEventEnd, kPosW);
+            event.pointer = get(out, base + kEventPointer, kRuleListW);
+            event.count = get(out, base + kEventCount, kCountW);
+            event.lo = get(out, base + kEventLo, kPosW);
+            event.hi = get(out, base + kEventHi, kPosW);
             auto found = last_end.find(event.id);
             if (found != last_end.end() && found->second >= event.end) {
               error = "string " + std::to_string(event.id) + " ends at " + std::to_string(event.end) +
@@ -332,6 +410,8 @@ class Bench {
           return false;
         }
         if ((owned && acked) || (!owned && write_wait == 3)) {
+          const auto& [bank, entry] = writes->front();
+          shadow_[bank].write(entry.table, entry.index, entry.words);
           writes->pop_front();
           write_wait = -1;
           idle = 0;
@@ -396,29 +476,13 @@ class Bench {
         error = "seed write acknowledged by the verifier";
         return false;
       }
-      if (acked) return true;
-      if (!owned && wait == 3) return true;
+      if (acked || (!owned && wait == 3)) {
+        if (write) shadow_[bank].write(table, index, words);
+        return true;
+      }
     }
     error = "table command not acknowledged";
     return false;
-  }
-
-  // Entry words with only the defined bits
-  thr::TableWords defined(const thr::TableEntry& entry) const {
-    thr::TableWords words{};
-    uint32_t bucket_mask = (1u << kBuild.bucket_w()) - 1;
-    int cls = (entry.table & 3);
-    if (entry.table >= thr::kTableLinkBase) {
-      words[0] = entry.words[0] & (bucket_mask | 1u << 31);
-    } else if (entry.table >= thr::kTableSigBase) {
-      words[0] = entry.words[0] & 0x0fff00ff;
-      int kept = cls == 0 ? 7 : cls == 1 ? 15 : 64;
-      for (int byte = 0; byte < kept; byte++)
-        words[1 + byte / 4] |= entry.words[1 + byte / 4] & (0xffu << 8 * (byte % 4));
-    } else {
-      words[0] = entry.words[0] & bucket_mask;
-    }
-    return words;
   }
 
   void pack(const Beat& beat) {
@@ -444,6 +508,7 @@ class Bench {
   uint64_t cycle_ = 0;
   uint64_t chain_errors_ = 0;
   uint64_t bank_checks_ = 0;
+  thr::TableBank shadow_[2];
 };
 
 // Test tables and traffic
@@ -452,6 +517,26 @@ std::vector<uint8_t> random_bytes(Bench& bench, int length) {
   std::vector<uint8_t> bytes(length);
   for (uint8_t& byte : bytes) byte = bench.uniform(0, 255);
   return bytes;
+}
+
+// Random bounds for every string and random rules over them, so that every
+// signature entry carries its own rule list and bounds
+void draw_rules(Bench& bench, thr::RuleSet& set) {
+  for (thr::StringSpec& spec : set.strings) {
+    spec.lo = bench.uniform(0, 16383);
+    spec.hi = bench.chance(0.3) ? 16383 : bench.uniform(0, 16383);
+  }
+  std::vector<uint32_t> ids(kBuild.rules);
+  for (int rule = 0; rule < kBuild.rules; rule++) ids[rule] = rule;
+  std::shuffle(ids.begin(), ids.end(), bench.rng());
+  set.rules.clear();
+  for (int rule = 0; rule < kBuild.rules / 2; rule++) {
+    thr::RuleSpec spec{ids[rule], 0, {}};
+    int slots = bench.uniform(1, 4);
+    for (int slot = 0; slot < slots; slot++)
+      spec.slots.push_back({(uint32_t)bench.uniform(0, set.strings.size() - 1), 0, 16383});
+    set.rules.push_back(spec);
+  }
 }
 
 // Prefix groups of one to five and longer, and prefixes shared across classes
@@ -510,6 +595,7 @@ thr::RuleSet group_rule_set(Bench& bench, bool long_groups) {
     int min_len = kWindow[cls], max_len = cls == 0 ? 7 : cls == 1 ? 15 : 64;
     while (count[cls] < limit) add(cls, random_bytes(bench, bench.uniform(min_len, max_len)));
   }
+  draw_rules(bench, set);
   return set;
 }
 
@@ -529,7 +615,7 @@ Candidate make_candidate(Bench& bench, const Reference& ref, int bank) {
     if (kind == 5) {
       std::vector<uint8_t> window(bytes.begin(), bytes.begin() + kWindow[cand.cls]);
       const auto& members = groups.at(window);
-      const auto& other = members[bench.uniform(0, members.size() - 1)].second;
+      const auto& other = members[bench.uniform(0, members.size() - 1)].bytes;
       std::copy(other.begin(), other.end(), cand.bytes.begin());
     }
   } else if (kind < 8 && !groups.empty()) {
@@ -692,8 +778,8 @@ bool build(Bench& bench, const thr::RuleSet& set, thr::BuiltTables& built, std::
 // Window of a class-2 group that fills a whole chain
 std::vector<uint8_t> longest_group(const thr::RuleSet& set, const thr::BuiltTables& tables, std::string& error) {
   Reference probe;
-  probe.load(set, tables);
   std::vector<uint8_t> window;
+  if (!probe.load(set, tables, error)) return window;
   for (const auto& [key, members] : probe.groups[2])
     if (members.size() == kLongestGroup) window = key;
   if (window.empty()) error = "no group of " + std::to_string(kLongestGroup) + " strings";
@@ -779,6 +865,96 @@ bool break_chain(thr::TableImage& image, const std::vector<uint8_t>& window, int
   return false;
 }
 
+// Entry that loads nothing, with candidate bytes that it would confirm if it loaded
+struct Hidden {
+  int cls;
+  std::vector<uint8_t> bytes;
+};
+
+// Move every valid entry of the first bucket of up to three chains a class out of
+// its class's ID or length range, keeping its bytes, so that the walk can pass the
+// bucket only through the entries that load nothing. Class-2 chains whose window
+// ends in four zero bytes go first, because only they can hold a length below 16
+// with the window intact.
+bool hide_chain_heads(thr::TableImage& image, std::set<uint32_t>& removed, std::vector<Hidden>& hidden,
+                      std::set<std::vector<uint8_t>> windows[3], std::array<int, 5>& reasons,
+                      std::string& error) {
+  const int buckets = kBuild.buckets;
+  const uint32_t id_mask = (1u << kStringIdW) - 1;
+  const int spare_ids = (1 << kStringIdW) - kBuild.strings();
+  int serial = 0;
+  for (int cls = 0; cls < 3; cls++) {
+    const int kept = cls == 0 ? 7 : cls == 1 ? 15 : 64;
+    std::vector<int> link(buckets, -1);
+    std::vector<bool> target(buckets, false);
+    std::map<int, thr::TableEntry*> sig;
+    for (thr::TableEntry& entry : image) {
+      if (entry.table == thr::kTableLinkBase + cls && entry.words[0] >> 31) {
+        link[entry.index] = entry.words[0] & (buckets - 1);
+        target[link[entry.index]] = true;
+      }
+      if (entry.table == thr::kTableSigBase + cls) sig[entry.index] = &entry;
+    }
+    auto byte_of = [](const thr::TableWords& words, int byte) {
+      return uint8_t(words[1 + byte / 4] >> 8 * (byte % 4));
+    };
+    auto zero_tail = [&](int bucket) {
+      const thr::TableWords& words = sig[bucket * kBucketEntries]->words;
+      return cls == 2 && (words[0] & 1) && byte_of(words, 12) == 0 && byte_of(words, 13) == 0 &&
+             byte_of(words, 14) == 0 && byte_of(words, 15) == 0;
+    };
+    std::vector<int> firsts;
+    for (int bucket = 0; bucket < buckets; bucket++)
+      if (link[bucket] >= 0 && !target[bucket]) firsts.push_back(bucket);
+    std::stable_partition(firsts.begin(), firsts.end(), zero_tail);
+    if (firsts.size() > 3) firsts.resize(3);
+    if (firsts.empty()) {
+      error = "no chain in class " + std::to_string(cls);
+      return false;
+    }
+
+    for (int first : firsts) {
+      bool short_ok = zero_tail(first);
+      for (int slot = 0; slot < kBucketEntries; slot++) {
+        thr::TableWords& words = sig[first * kBucketEntries + slot]->words;
+        if (!(words[0] & 1)) continue;
+        uint32_t id = words[0] >> 16 & id_mask;
+        uint32_t length = words[0] >> 1 & 0x7f;
+        removed.insert(id);
+        std::vector<uint8_t> window;
+        for (int byte = 0; byte < kWindow[cls]; byte++) window.push_back(byte_of(words, byte));
+        windows[cls].insert(window);
+
+        // Pick the range to leave, in turn: an ID of another class, a short ID, an ID
+        // past the last string, then the length
+        serial++;
+        int reason = serial % 4;
+        if (reason == 0) {
+          id = ((cls + 1) % 3) * kBuild.class_strings + kBuild.class_strings - 1 - serial;
+        } else if (reason == 1) {
+          id = kBuild.short_id_base() + serial % kBuild.short_entries;
+        } else if (reason == 2) {
+          id = kBuild.strings() + serial % spare_ids;
+        } else if (cls < 2) {
+          length = cls == 0 ? 8 + serial % 5 : 16 + serial % 5;
+        } else if (short_ok) {
+          reason = 4;
+          length = 12 + serial % 4;
+          for (int byte = length; byte < kMaxString; byte++) words[1 + byte / 4] &= ~(0xffu << 8 * (byte % 4));
+        } else {
+          length = 65 + serial % 63;
+        }
+        reasons[reason]++;
+        words[0] = 1 | length << 1 | id << 16;
+        Hidden item{cls, std::vector<uint8_t>(kMaxString, 0)};
+        for (int byte = 0; byte < kept; byte++) item.bytes[byte] = byte_of(words, byte);
+        hidden.push_back(item);
+      }
+    }
+  }
+  return true;
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -814,7 +990,7 @@ int main(int argc, char** argv) {
   for (int bank = 0; bank < 2; bank++) {
     sets[bank] = group_rule_set(bench, true);
     ok = build(bench, sets[bank], built[bank], error) && bench.load_bank(bank, built[bank].image, error);
-    if (ok) refs[bank].load(sets[bank], built[bank]);
+    ok = ok && refs[bank].load(sets[bank], built[bank], error);
     report("load bank " + std::to_string(bank) + " with prefix groups", ok, error);
   }
 
@@ -860,12 +1036,182 @@ int main(int argc, char** argv) {
       if (ok) {
         sets[1] = set;
         built[1] = fresh;
-        refs[1].load(sets[1], built[1]);
+        ok = refs[1].load(sets[1], built[1], error);
         beats = random_traffic(bench, refs, 200, pkt_num, true);
-        ok = bench.run(beats, refs, 0.9, 0.8, error);
+        ok = ok && bench.run(beats, refs, 0.9, 0.8, error);
       }
     }
     report("bank 1 rewritten under bank 0 traffic", ok, error);
+  }
+
+  // Random words in signature entries of every class and bank, read back against
+  // the model's bank and then put back
+  {
+    ok = true;
+    int checked = 0;
+    std::map<std::pair<uint8_t, uint32_t>, thr::TableEntry> loaded[2];
+    for (int bank = 0; bank < 2; bank++)
+      for (const thr::TableEntry& entry : built[bank].image) loaded[bank][{entry.table, entry.index}] = entry;
+    for (int bank = 0; bank < 2 && ok; bank++) {
+      for (int cls = 0; cls < 3 && ok; cls++) {
+        for (int pick = 0; pick < 8 && ok; pick++) {
+          thr::TableEntry entry{uint8_t(thr::kTableSigBase + cls),
+                                (uint32_t)bench.uniform(0, kBuild.buckets * kBucketEntries - 1), {}};
+          for (uint32_t& word : entry.words) word = bench.rng()();
+          ok = bench.write(bank, entry, error) && bench.read_back(bank, entry.table, entry.index, error) &&
+               bench.read_back(1 - bank, entry.table, entry.index, error) &&
+               bench.write(bank, loaded[bank].at({entry.table, entry.index}), error) &&
+               bench.read_back(bank, entry.table, entry.index, error);
+          checked++;
+        }
+      }
+    }
+    printf("  %d entries written with random words and read back\n", checked);
+    report("signature entry words read back, every class and bank", ok, error);
+  }
+
+  // Both banks hold the same strings with their own rule lists and bounds. Bank 0
+  // is then rebuilt under bank 1 traffic, as software does before a swap.
+  {
+    thr::RuleSet variant[3];
+    thr::BuiltTables tables[3];
+    variant[0] = group_rule_set(bench, false);
+    for (int i = 1; i < 3; i++) {
+      variant[i] = variant[0];
+      draw_rules(bench, variant[i]);
+    }
+    ok = true;
+    for (int i = 0; i < 3 && ok; i++) ok = build(bench, variant[i], tables[i], error);
+    int read = 0;
+    for (int bank = 0; bank < 2 && ok; bank++) {
+      ok = bench.load_bank(bank, tables[bank].image, error) &&
+           refs[bank].load(variant[bank], tables[bank], error);
+      for (const thr::TableEntry& entry : tables[bank].image) {
+        if (!ok || entry.table < thr::kTableSigBase || entry.table >= thr::kTableSigBase + 3) continue;
+        if (!(entry.words[0] & 1)) continue;
+        ok = bench.read_back(bank, entry.table, entry.index, error);
+        read++;
+      }
+    }
+
+    // Count strings whose events differ between the banks
+    int differ = 0, strings = 0;
+    if (ok) {
+      std::map<uint32_t, Event> fields[2];
+      for (int bank = 0; bank < 2; bank++)
+        for (const auto& group : refs[bank].groups)
+          for (const auto& [window, members] : group)
+            for (const Member& member : members) fields[bank][member.id] = member.fields;
+      for (const auto& [id, event] : fields[0]) {
+        strings++;
+        differ += !(fields[1].at(id) == event);
+      }
+      printf("  %d valid entries read back, %d of %d strings carry other fields in the other bank\n", read,
+             differ, strings);
+      if (differ == 0) ok = false, error = "both banks carry the same fields";
+    }
+    Bench::RunStats stats;
+    if (ok) {
+      auto beats = random_traffic(bench, refs, 300, pkt_num, true);
+      ok = bench.run(beats, refs, 0.9, 0.8, error, &stats);
+      printf("  %llu events checked with their lists and bounds\n", (unsigned long long)stats.events);
+      if (ok && stats.events == 0) ok = false, error = "no event confirmed";
+    }
+    if (ok) {
+      std::deque<std::pair<int, thr::TableEntry>> writes;
+      for (const thr::TableEntry& entry : tables[2].image)
+        if (entry.table == thr::kTableH3Seed || (entry.table >= thr::kTableDispBase && entry.table < 0x3b))
+          writes.push_back({0, entry});
+      auto beats = random_traffic(bench, refs, 600, pkt_num, false, 1);
+      ok = bench.run(beats, refs, 0.9, 0.8, error, nullptr, &writes) &&
+           refs[0].load(variant[2], tables[2], error);
+    }
+    if (ok) {
+      auto beats = random_traffic(bench, refs, 300, pkt_num, true);
+      ok = bench.run(beats, refs, 0.9, 0.8, error);
+    }
+    if (ok) {
+      for (int bank = 0; bank < 2; bank++) {
+        sets[bank] = variant[bank == 0 ? 2 : 1];
+        built[bank] = tables[bank == 0 ? 2 : 1];
+      }
+    }
+    report("rule lists and bounds of each bank, across a swap", ok, error);
+  }
+
+  // Entries outside their class's ID or length range load nothing, and the walk
+  // still follows the link of a bucket that holds only such entries
+  {
+    thr::RuleSet set = group_rule_set(bench, true);
+    std::vector<uint8_t> stem = random_bytes(bench, 12);
+    stem.resize(16, 0);
+    for (int member = 0; member < 7; member++) {
+      std::vector<uint8_t> bytes = stem;
+      int length = bench.uniform(17, kMaxString);
+      while ((int)bytes.size() < length) bytes.push_back(bench.uniform(0, 255));
+      set.strings.push_back({bytes, (uint32_t)bench.uniform(0, 100), 16383});
+    }
+    thr::BuiltTables tables;
+    std::set<uint32_t> removed;
+    std::vector<Hidden> hidden;
+    std::set<std::vector<uint8_t>> windows[3];
+    std::array<int, 5> reasons{};
+    ok = build(bench, set, tables, error) &&
+         hide_chain_heads(tables.image, removed, hidden, windows, reasons, error) &&
+         bench.load_bank(0, tables.image, error) && refs[0].load(set, tables, error, removed);
+    uint64_t wanted = 0;
+    if (ok) {
+      // Mix candidates that would hit a hidden entry with members of the same groups
+      std::vector<Beat> beats;
+      for (int packet = 0; packet < 60; packet++) {
+        std::vector<Candidate> cands;
+        int start = bench.uniform(-20, 100);
+        for (int count = 0; count < 24; count++) {
+          Candidate cand;
+          cand.bank = 0;
+          cand.start = start;
+          start += bench.uniform(1, 40);
+          if (bench.chance(0.5)) {
+            const Hidden& item = hidden[bench.uniform(0, hidden.size() - 1)];
+            cand.cls = item.cls;
+            cand.bytes = item.bytes;
+          } else {
+            cand.cls = bench.uniform(0, 2);
+            auto window = windows[cand.cls].begin();
+            std::advance(window, bench.uniform(0, windows[cand.cls].size() - 1));
+            cand.bytes = random_bytes(bench, kMaxString);
+            std::copy(window->begin(), window->end(), cand.bytes.begin());
+            auto group = refs[0].groups[cand.cls].find(*window);
+            if (group != refs[0].groups[cand.cls].end()) {
+              const auto& bytes = group->second[bench.uniform(0, group->second.size() - 1)].bytes;
+              std::copy(bytes.begin(), bytes.end(), cand.bytes.begin());
+            }
+            wanted += refs[0].expect(cand).size();
+          }
+          cands.push_back(cand);
+        }
+        for (size_t next = 0; next < cands.size();) {
+          Beat beat;
+          beat.pkt_num = pkt_num;
+          for (int lane = 0; lane < kLanes && next < cands.size(); lane++) {
+            beat.valid[lane] = true;
+            beat.cands[lane] = cands[next++];
+          }
+          beats.push_back(beat);
+        }
+        end_packet(beats, pkt_num);
+      }
+      Bench::RunStats stats;
+      ok = bench.run(beats, refs, 1.0, 0.8, error, &stats);
+      printf("  %zu entries moved out of range: %d with an ID of another class, %d a short ID, %d an ID past the\n"
+             "  last string, %d a length above the class range, %d a class-2 length below 16\n",
+             hidden.size(), reasons[0], reasons[1], reasons[2], reasons[3], reasons[4]);
+      printf("  %llu events, %llu of them from the groups behind them\n", (unsigned long long)stats.events,
+             (unsigned long long)wanted);
+      if (ok && wanted == 0) ok = false, error = "no string past a bucket of hidden entries";
+      if (ok && reasons[4] == 0) ok = false, error = "no class-2 entry below 16 bytes";
+    }
+    report("entries outside their class's ranges", ok, error);
   }
 
   // Nine-bucket chain: the ninth bucket is not read and the chain error pulses
@@ -880,8 +1226,8 @@ int main(int argc, char** argv) {
       ok = !window.empty() && extend_chain(chain.image, window, extra_id, error) &&
            bench.load_bank(0, chain.image, error);
     }
+    if (ok) ok = refs[0].load(set, chain, error);
     if (ok) {
-      refs[0].load(set, chain);
       bench.clear_chain_errors();
       auto beats = class2_packets(bench, 0, 20, pkt_num, [&](Candidate& cand, int lane) {
         std::copy(window.begin(), window.end(), cand.bytes.begin());
@@ -889,7 +1235,7 @@ int main(int argc, char** argv) {
           for (int byte = 16; byte < 20; byte++) cand.bytes[byte] = 0x5a;
         } else {
           const auto& members = refs[0].groups[2].at(window);
-          const auto& bytes = members[bench.uniform(0, members.size() - 1)].second;
+          const auto& bytes = members[bench.uniform(0, members.size() - 1)].bytes;
           std::copy(bytes.begin(), bytes.end(), cand.bytes.begin());
         }
       });
@@ -907,18 +1253,16 @@ int main(int argc, char** argv) {
     ok = build(bench, set, chain, error);
     std::vector<uint8_t> window;
     std::set<uint32_t> removed;
+    Reference full;
     if (ok) {
       window = longest_group(set, chain, error);
-      ok = !window.empty() && break_chain(chain.image, window, 3, removed, error) &&
-           bench.load_bank(1, chain.image, error);
+      ok = !window.empty() && full.load(set, chain, error) && break_chain(chain.image, window, 3, removed, error) &&
+           bench.load_bank(1, chain.image, error) && refs[1].load(set, chain, error, removed);
     }
     if (ok) {
-      refs[1].load(set, chain, removed);
-      Reference full;
-      full.load(set, chain);
       const auto& members = full.groups[2].at(window);
       auto beats = class2_packets(bench, 1, 40, pkt_num, [&](Candidate& cand, int) {
-        const auto& bytes = members[bench.uniform(0, members.size() - 1)].second;
+        const auto& bytes = members[bench.uniform(0, members.size() - 1)].bytes;
         std::copy(bytes.begin(), bytes.end(), cand.bytes.begin());
       });
       Bench::RunStats stats;
@@ -936,8 +1280,8 @@ int main(int argc, char** argv) {
     thr::BuiltTables tables;
     ok = build(bench, set, tables, error) && bench.load_bank(0, tables.image, error);
     Bench::RunStats stats;
+    if (ok) ok = refs[0].load(set, tables, error);
     if (ok) {
-      refs[0].load(set, tables);
       auto beats = every_offset(bench, 0, 4, 1500, true, pkt_num);
       ok = bench.run(beats, refs, 1.0, 1.0, error, &stats);
     }
@@ -973,8 +1317,8 @@ int main(int argc, char** argv) {
     ok = build(bench, item.set, tables, error) && bench.load_bank(0, tables.image, error);
     Bench::RunStats stats;
     double expected = 0;
+    if (ok) ok = refs[0].load(item.set, tables, error);
     if (ok) {
-      refs[0].load(item.set, tables);
       auto beats = every_offset(bench, 0, 4, 1500, true, pkt_num);
 
       // Cost each dispatch beat at its slowest lane
@@ -1009,8 +1353,8 @@ int main(int argc, char** argv) {
     thr::BuiltTables tables;
     ok = build(bench, set, tables, error) && bench.load_bank(1, tables.image, error);
     Bench::RunStats stats;
+    if (ok) ok = refs[1].load(set, tables, error);
     if (ok) {
-      refs[1].load(set, tables);
       auto beats = every_offset(bench, 1, 4, 1500, false, pkt_num);
       ok = bench.run(beats, refs, 1.0, 1.0, error, &stats);
     }

@@ -32,7 +32,6 @@ module thr_correlator
     output logic       [TABLE_DATA_W-1:0] o_table_rdata
 );
 
-  localparam int REF_ADDR_W = $clog2(2 * STRINGS);
   localparam int LIST_ADDR_W = LIST_ROW_W + 1;
   localparam int RULE_ADDR_W = LOCAL_W + 1;
   localparam int EXPANDER_W = $clog2(EXPANDERS);
@@ -44,6 +43,7 @@ module thr_correlator
   logic         [SHORT_EVENTS_PER_BEAT-1:0]                 window_valid;
   short_event_t [SHORT_EVENTS_PER_BEAT-1:0]                 window;
   logic                                                     window_last;
+  logic         [       SHORT_WINDOW_W-1:0]                 window_count;
   logic         [       SHORT_WINDOW_W-1:0]                 window_taken;
   logic                                                     info_valid;
   pkt_end_t                                                 info_head;
@@ -85,15 +85,8 @@ module thr_correlator
   table_req_t                                               table_req_r;
   logic                                                     op_write;
   logic                                                     op_read;
-  logic                                                     is_string;
   logic                                                     is_list;
   logic                                                     is_rule;
-  logic         [           REF_ADDR_W-1:0]                 ref_addr;
-  logic         [          STRING_ID_W-1:0]                 ref_index;
-  list_ref_t                                                ref_wdata;
-  list_ref_t                                                ref_rdata;
-  window_t                                                  bounds_wdata;
-  window_t                                                  bounds_rdata;
   logic         [          LIST_BANK_W-1:0]                 list_bank;
   logic         [          LIST_ADDR_W-1:0]                 list_addr;
   list_word_t                                               list_wdata;
@@ -108,6 +101,13 @@ module thr_correlator
     $error("EXPANDERS must be a power of two and take every short event of a transfer");
   end
 
+  // Bloom expanders are ranked by rotation, and list words are spread over whole rows
+  if ((1 << BLOOM_ROTATE_W) != BLOOM_EXPANDERS || (1 << LIST_BANK_W) != LIST_BANKS
+      || LIST_ROWS * LIST_BANKS != RULE_LIST_WORDS || SUB_BANKS % RULE_COLUMNS != 0)
+  begin : g_walk_check
+    $error("the walker needs power-of-two expanders and banks over whole rule-list rows");
+  end
+
   // Queue short events by lane and end records by packet
   thr_correlator_short u_short (
       .i_clk         (i_clk),
@@ -118,6 +118,7 @@ module thr_correlator
       .o_window_valid(window_valid),
       .o_window      (window),
       .o_window_last (window_last),
+      .o_window_count(window_count),
       .i_taken       (window_taken),
       .i_close       (bundle_close),
       .o_info_valid  (info_valid),
@@ -127,19 +128,14 @@ module thr_correlator
 
   // Filter the confirmed Bloom-class events
   thr_correlator_filter u_filter (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_beat_valid  (i_verified_valid),
-      .o_beat_ready  (o_verified_ready),
-      .i_beat        (i_verified),
-      .o_vec_valid   (vec_valid),
-      .i_vec_ready   (vec_ready),
-      .o_vec         (vec_head),
-      .i_table_write (op_write && is_string),
-      .i_table_read  (op_read && is_string),
-      .i_table_addr  (ref_addr),
-      .i_table_bounds(bounds_wdata),
-      .o_table_bounds(bounds_rdata)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_beat_valid(i_verified_valid),
+      .o_beat_ready(o_verified_ready),
+      .i_beat      (i_verified),
+      .o_vec_valid (vec_valid),
+      .i_vec_ready (vec_ready),
+      .o_vec       (vec_head)
   );
 
   // Add two tallies, saturating. Each bit is an OR of pairs, so there is no carry chain.
@@ -194,51 +190,72 @@ module thr_correlator
     end
   end
 
+  // Count set bits in a balanced tree of tallies
+  function automatic tally_t tally_count(logic [BLOOM_EXPANDERS-1:0] bits);
+    tally_t node[2*BLOOM_EXPANDERS-1];
+    for (int leaf = 0; leaf < BLOOM_EXPANDERS; leaf++) begin
+      node[BLOOM_EXPANDERS-1+leaf] = tally_t'(bits[leaf]);
+    end
+    for (int n = BLOOM_EXPANDERS - 2; n >= 0; n--) begin
+      node[n] = tally_add(node[2*n+1], node[2*n+2]);
+    end
+    return node[0];
+  endfunction
+
   // Hand short events to any expander, in turn, and passed Bloom-class events to the
   // Bloom expanders left free. Bloom events are rare on random payload, and the short
   // expanders alone cannot keep up with a short table of one-byte strings. Each stream
   // gives the events of the packet being drained as they come, so neither waits for the
   // other stream's end marker, and the packet closes once both ends are at the heads.
   always_comb begin
-    logic          [   FILTER_PORTS-1:0]                      picked;
-    logic          [      EXPANDERS-1:0]                      used;
-    logic          [     EXPANDER_W-1:0]                      distance;
-    logic          [ BLOOM_ROTATE_W-1:0]                      order      [BLOOM_EXPANDERS];
-    logic          [  FILTER_RANK_W-1:0]                      free_rank  [BLOOM_EXPANDERS];
-    logic          [  FILTER_RANK_W-1:0]                      free_count;
-    tally_t                                                   free_more;
-    tally_t                                                   open_total;
-    logic          [   FILTER_PORTS-1:0][BLOOM_EXPANDERS-1:0] open_place;
-    logic          [BLOOM_EXPANDERS-1:0][   FILTER_PORTS-1:0] grab;
-    logic          [   FILTER_PORTS-1:0]                      column;
-    string_event_t                                            grabbed;
-    logic          [          TALLY_W:0]                      at_least;
-    logic          [  FILTER_RANK_W-1:0]                      blooms;
-    logic          [ SHORT_WINDOW_W-1:0]                      shorts;
-    logic                                                     all_picked;
+    logic          [         FILTER_PORTS-1:0]                      picked;
+    logic          [            EXPANDERS-1:0]                      used;
+    logic          [      BLOOM_EXPANDERS-1:0]                      free;
+    logic          [           EXPANDER_W-1:0]                      distance;
+    logic          [       BLOOM_ROTATE_W-1:0]                      order        [BLOOM_EXPANDERS];
+    tally_t                                                         rank_tally;
+    logic          [      BLOOM_EXPANDERS-1:0][BLOOM_EXPANDERS-1:0] free_place;
+    tally_t                                                         free_more;
+    tally_t                                                         open_total;
+    logic          [         FILTER_PORTS-1:0][BLOOM_EXPANDERS-1:0] open_place;
+    logic          [      BLOOM_EXPANDERS-1:0][   FILTER_PORTS-1:0] grab;
+    logic          [         FILTER_PORTS-1:0]                      column;
+    logic          [SHORT_EVENTS_PER_BEAT-1:0]                      short_column;
+    logic          [SHORT_EVENTS_PER_BEAT-1:0][      EXPANDERS-1:0] short_place;
+    string_event_t                                                  grabbed;
+    short_event_t                                                   chosen;
+    logic          [                TALLY_W:0]                      at_least;
+    logic          [        FILTER_RANK_W-1:0]                      blooms;
+    logic          [       SHORT_WINDOW_W-1:0]                      shorts;
+    logic                                                           all_picked;
     bundle        = '0;
     used          = '0;
-    shorts        = '0;
     vec_taken_nxt = vec_taken_r;
     vec_ready     = 1'b0;
     window_taken  = '0;
     bundle_close  = 1'b0;
+    shorts        = window_count;
 
     // Give short event d to expander next_short_r + d. Every expander selects its own
-    // event, because a write through a rotated index chains the whole bundle.
+    // event with an OR tree, because a write through a rotated index chains the bundle.
     for (int slot = 0; slot < EXPANDERS; slot++) begin
       distance = EXPANDER_W'(slot) - next_short_r;
       for (int index = 0; index < SHORT_EVENTS_PER_BEAT; index++) begin
-        if (distance == EXPANDER_W'(index) && window_valid[index]) begin
-          used[slot]              = 1'b1;
-          bundle[slot].valid      = 1'b1;
-          bundle[slot].bank       = bundle[slot].bank | window[index].bank;
-          bundle[slot].event_data = bundle[slot].event_data | window[index].event_data;
-        end
+        short_place[index][slot] = distance == EXPANDER_W'(index) && window_valid[index];
       end
-    end
-    for (int index = 0; index < SHORT_EVENTS_PER_BEAT; index++) begin
-      shorts = shorts + SHORT_WINDOW_W'(window_valid[index]);
+      for (int index = 0; index < SHORT_EVENTS_PER_BEAT; index++) begin
+        short_column[index] = short_place[index][slot];
+      end
+      used[slot] = short_column != '0;
+      for (int i = 0; i < $bits(short_event_t); i++) begin
+        for (int index = 0; index < SHORT_EVENTS_PER_BEAT; index++) begin
+          short_column[index] = short_place[index][slot] && window[index][i];
+        end
+        chosen[i] = short_column != '0;
+      end
+      bundle[slot].valid      = used[slot];
+      bundle[slot].bank       = chosen.bank;
+      bundle[slot].event_data = chosen.event_data;
     end
 
     // Rank the open ports and the free Bloom expanders in rotation order, then give the
@@ -252,27 +269,28 @@ module thr_correlator
     end
     open_total = open_tally[PREFIX_LEVELS][FILTER_PORTS-1];
 
+    // Rank each free Bloom expander by the free ones ahead of it in rotation order
     for (int b = 0; b < BLOOM_EXPANDERS; b++) begin
+      free[b]  = !used[SHORT_EXPANDERS+b];
       order[b] = BLOOM_ROTATE_W'(b) - next_bloom_r;
     end
-    free_count = '0;
     for (int b = 0; b < BLOOM_EXPANDERS; b++) begin
-      free_rank[b] = '0;
+      logic [BLOOM_EXPANDERS-1:0] ahead;
       for (int other = 0; other < BLOOM_EXPANDERS; other++) begin
-        if (order[other] < order[b] && !used[SHORT_EXPANDERS+other]) begin
-          free_rank[b] = free_rank[b] + 1'b1;
-        end
+        ahead[other] = free[other] && order[other] < order[b];
       end
-      free_count = free_count + FILTER_RANK_W'(!used[SHORT_EXPANDERS+b]);
+      rank_tally = tally_count(ahead);
+      at_least   = {rank_tally, 1'b1};
+      for (int r = 0; r < BLOOM_EXPANDERS; r++) begin
+        free_place[b][r] = free[b] && at_least[r] && !at_least[r+1];
+      end
     end
-    for (int n = 0; n < TALLY_W; n++) begin
-      free_more[n] = free_count > FILTER_RANK_W'(n);
-    end
+    free_more = tally_count(free);
 
     // Select each free expander's port, then OR the selected events bit by bit
     for (int b = 0; b < BLOOM_EXPANDERS; b++) begin
       for (int port = 0; port < FILTER_PORTS; port++) begin
-        grab[b][port] = !used[SHORT_EXPANDERS+b] && open_place[port][BLOOM_ROTATE_W'(free_rank[b])];
+        grab[b][port] = (open_place[port] & free_place[b]) != '0;
       end
       for (int i = 0; i < $bits(string_event_t); i++) begin
         for (int port = 0; port < FILTER_PORTS; port++) begin
@@ -283,7 +301,7 @@ module thr_correlator
       if (grab[b] != '0) begin
         bundle[SHORT_EXPANDERS+b].valid      = 1'b1;
         bundle[SHORT_EXPANDERS+b].bank       = vec_head.bank;
-        bundle[SHORT_EXPANDERS+b].event_data = bundle[SHORT_EXPANDERS+b].event_data | grabbed;
+        bundle[SHORT_EXPANDERS+b].event_data = grabbed;
       end
     end
 
@@ -344,12 +362,6 @@ module thr_correlator
       .i_issue_ok   (issue_ok),
       .o_lane       (lane),
       .o_lane_word  (lane_word),
-      .i_ref_write  (op_write && is_string),
-      .i_ref_read   (op_read && is_string),
-      .i_ref_bank   (table_req_r.bank),
-      .i_ref_index  (ref_index),
-      .i_ref_data   (ref_wdata),
-      .o_ref_data   (ref_rdata),
       .i_list_write (op_write && is_list),
       .i_list_read  (op_read && is_list),
       .i_list_bank  (list_bank),
@@ -366,19 +378,12 @@ module thr_correlator
     entry      = '0;
     for (int c = 0; c < RULE_COLUMNS; c++) begin
       for (int l = 0; l < LIST_BANKS; l++) begin
-        if (lane[l].valid && lane_word[l][c].valid) begin
-          entry_push[c][l]       = 1'b1;
-          entry[c][l].valid      = 1'b1;
-          entry[c][l].bank       = lane[l].bank;
-          entry[c][l].sub        = lane_word[l][c].rule[GROUP_W-1:0];
-          entry[c][l].local_rule = LOCAL_W'(lane_word[l][c].rule >> GROUP_W);
-          entry[c][l].slot       = lane_word[l][c].slot;
-          entry[c][l].end_pos    = lane[l].end_pos;
-        end
-        if (lane[l].marker) begin
-          entry_push[c][l]   = 1'b1;
-          entry[c][l].marker = 1'b1;
-        end
+        entry_push[c][l]       = lane[l].valid && lane_word[l][c].valid;
+        entry[c][l].bank       = lane[l].bank;
+        entry[c][l].sub        = lane_word[l][c].rule[GROUP_W-1:0];
+        entry[c][l].local_rule = LOCAL_W'(lane_word[l][c].rule >> GROUP_W);
+        entry[c][l].slot       = lane_word[l][c].slot;
+        entry[c][l].end_pos    = lane[l].end_pos;
       end
     end
   end
@@ -396,6 +401,7 @@ module thr_correlator
         .i_rst_n     (i_rst_n),
         .i_push      (entry_push[c]),
         .i_entry     (entry[c]),
+        .i_marker    (lane[0].marker),
         .o_room      (group_room[c]),
         .o_fire_valid(group_fire_valid),
         .i_fire_ready(group_fire_ready),
@@ -440,9 +446,7 @@ module thr_correlator
   );
 
   // Latch a command for the correlator tables
-  assign table_mine = i_table_req.table_id == TABLE_STRING
-                   || i_table_req.table_id == TABLE_RULE_LIST
-                   || i_table_req.table_id == TABLE_RULE;
+  assign table_mine = i_table_req.table_id == TABLE_RULE_LIST || i_table_req.table_id == TABLE_RULE;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -461,22 +465,13 @@ module thr_correlator
   end
 
   // Write at once, or read in the next cycle by taking the port from traffic
-  assign op_write  = table_pending_r && table_req_r.write;
-  assign op_read   = table_pending_r && !table_req_r.write;
-  assign is_string = table_req_r.table_id == TABLE_STRING;
-  assign is_list   = table_req_r.table_id == TABLE_RULE_LIST;
-  assign is_rule   = table_req_r.table_id == TABLE_RULE;
+  assign op_write = table_pending_r && table_req_r.write;
+  assign op_read  = table_pending_r && !table_req_r.write;
+  assign is_list  = table_req_r.table_id == TABLE_RULE_LIST;
+  assign is_rule  = table_req_r.table_id == TABLE_RULE;
 
   // Place the entry in its RAMs
   always_comb begin
-    ref_index = STRING_ID_W'(table_req_r.index);
-    ref_addr = table_req_r.bank
-        ? REF_ADDR_W'(table_req_r.index) + REF_ADDR_W'(STRINGS) : REF_ADDR_W'(table_req_r.index);
-    ref_wdata.pointer = table_req_r.data[RULE_LIST_W-1:0];
-    ref_wdata.count = table_req_r.data[16+:LIST_COUNT_W];
-    bounds_wdata.lo = table_req_r.data[32+:POS_W];
-    bounds_wdata.hi = table_req_r.data[48+:POS_W];
-
     list_bank = table_req_r.index[LIST_BANK_W-1:0];
     list_addr = {table_req_r.bank, table_req_r.index[RULE_LIST_W-1:LIST_BANK_W]};
     for (int c = 0; c < RULE_COLUMNS; c++) begin
@@ -503,12 +498,7 @@ module thr_correlator
     read_data = '0;
     word      = list_rdata[list_bank];
     rule      = rule_rdata[rule_sub];
-    if (is_string) begin
-      read_data[RULE_LIST_W-1:0]  = ref_rdata.pointer;
-      read_data[16+:LIST_COUNT_W] = ref_rdata.count;
-      read_data[32+:POS_W]        = bounds_rdata.lo;
-      read_data[48+:POS_W]        = bounds_rdata.hi;
-    end else if (is_list) begin
+    if (is_list) begin
       for (int c = 0; c < RULE_COLUMNS; c++) begin
         read_data[16*c]                  = word[c].valid;
         read_data[16*c+1+:2]             = word[c].slot;

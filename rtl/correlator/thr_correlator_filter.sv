@@ -3,10 +3,7 @@
 module thr_correlator_filter
   import thr_pkg::*;
   import thr_correlator_pkg::*;
-#(
-    localparam int BOUNDS_DEPTH  = 2 * STRINGS,
-    localparam int BOUNDS_ADDR_W = $clog2(BOUNDS_DEPTH)
-) (
+(
     input logic i_clk,
     input logic i_rst_n,
 
@@ -16,205 +13,85 @@ module thr_correlator_filter
 
     output logic      o_vec_valid,
     input  logic      i_vec_ready,
-    output pass_vec_t o_vec,
-
-    input  logic                        i_table_write,
-    input  logic                        i_table_read,
-    input  logic    [BOUNDS_ADDR_W-1:0] i_table_addr,
-    input  window_t                     i_table_bounds,
-    output window_t                     o_table_bounds
+    output pass_vec_t o_vec
 );
 
   localparam int VEC_DEPTH = 32;
   localparam int VEC_COUNT_W = $clog2(VEC_DEPTH + 1);
+  localparam int HEAD_DEPTH = 2;
+  localparam int HEAD_COUNT_W = $clog2(HEAD_DEPTH + 1);
   localparam int MARK_LEAVES = 1 << $clog2(FILTER_PORTS);
 
-  logic                                                 accept;
-  logic                                                 skip;
-  logic                                                 load;
-  logic          [  VEC_COUNT_W-1:0]                    vec_count;
-  logic                                                 vec_push;
-  logic                                                 vec_ready;
-  pass_vec_t                                            vec_in;
-  logic          [ FILTER_PORTS-1:0]                    port_valid;
-  logic          [ FILTER_PORTS-1:0][BOUNDS_ADDR_W-1:0] read_addr;
-  window_t       [ FILTER_PORTS-1:0]                    bounds;
+  logic                                                    accept;
+  logic             [  VEC_COUNT_W-1:0]                    vec_count;
+  logic                                                    vec_push;
+  logic                                                    vec_ready;
+  pass_vec_t                                               vec_in;
+  logic                                                    stored_valid;
+  pass_vec_t                                               stored_head;
+  logic                                                    head_ready;
+  logic             [ HEAD_COUNT_W-1:0]                    head_count;
+  logic             [ FILTER_PORTS-1:0]                    port_valid;
 
-  logic                                                 f0_valid_r;
-  logic                                                 f0_advance;
-  logic                                                 f0_end_r;
-  logic                                                 f0_bank_r;
-  logic          [ FILTER_PORTS-1:0]                    f0_event_valid_r;
-  string_event_t [ FILTER_PORTS-1:0]                    f0_events_r;
+  logic                                                    f1_valid_r;
+  logic                                                    f1_end_r;
+  logic                                                    f1_bank_r;
+  logic             [ FILTER_PORTS-1:0]                    f1_event_valid_r;
+  confirmed_event_t [ FILTER_PORTS-1:0]                    f1_events_r;
+  logic             [ FILTER_PORTS-1:0]                    f1_qualified;
+  logic             [ FILTER_PORTS-1:0][ FILTER_PORTS-1:0] f1_earlier;
+  logic             [ FILTER_PORTS-1:0]                    f1_beaten;
+  logic             [ FILTER_PORTS-1:0]                    f1_below_hi;
 
-  logic                                                 f1_valid_r;
-  logic                                                 f1_end_r;
-  logic                                                 f1_bank_r;
-  logic          [ FILTER_PORTS-1:0]                    f1_event_valid_r;
-  string_event_t [ FILTER_PORTS-1:0]                    f1_events_r;
-  logic          [ FILTER_PORTS-1:0]                    f1_qualified;
-  logic          [ FILTER_PORTS-1:0][ FILTER_PORTS-1:0] f1_earlier;
-  logic          [ FILTER_PORTS-1:0]                    f1_beaten;
-  logic          [ FILTER_PORTS-1:0]                    f1_below_hi;
+  logic                                                    f2_valid_r;
+  logic                                                    f2_end_r;
+  logic                                                    f2_bank_r;
+  logic             [ FILTER_PORTS-1:0]                    f2_candidate_r;
+  logic             [ FILTER_PORTS-1:0]                    f2_below_hi_r;
+  string_event_t    [ FILTER_PORTS-1:0]                    f2_events_r;
+  logic             [ FILTER_PORTS-1:0]                    f2_first;
 
-  logic                                                 f2_valid_r;
-  logic                                                 f2_end_r;
-  logic                                                 f2_bank_r;
-  logic          [ FILTER_PORTS-1:0]                    f2_candidate_r;
-  logic          [ FILTER_PORTS-1:0]                    f2_below_hi_r;
-  string_event_t [ FILTER_PORTS-1:0]                    f2_events_r;
-  logic          [ FILTER_PORTS-1:0]                    f2_first;
-
-  logic          [ FILTER_PORTS-1:0][BLOOM_STRINGS-1:0] port_mark;
-  logic          [2*MARK_LEAVES-2:0][BLOOM_STRINGS-1:0] mark_tree;
-  logic          [BLOOM_STRINGS-1:0]                    done_r;
-  logic          [BLOOM_STRINGS-1:0]                    done_nxt;
+  logic             [ FILTER_PORTS-1:0][BLOOM_STRINGS-1:0] port_mark;
+  logic             [2*MARK_LEAVES-2:0][BLOOM_STRINGS-1:0] mark_tree;
+  logic             [BLOOM_STRINGS-1:0]                    done_r;
+  logic             [BLOOM_STRINGS-1:0]                    done_nxt;
 
   // Keep only events of Bloom-class strings
   always_comb begin
     for (int port = 0; port < FILTER_PORTS; port++) begin
       port_valid[port] = i_beat.valid[port] && !i_beat.is_end
-                      && 32'(i_beat.events[port].string_id) < BLOOM_STRINGS;
+                      && 32'(i_beat.events[port].event_data.string_id) < BLOOM_STRINGS;
     end
   end
 
-  // Take a beat when the output has room for it and the three beats ahead. A beat
-  // without events skips stage 0 while it is empty, because it reads no bounds.
-  assign f0_advance = f0_valid_r && !i_table_read;
-  assign accept       = i_beat_valid && vec_count <= VEC_COUNT_W'(VEC_DEPTH - 4)
-                     && (!f0_valid_r || f0_advance);
-  assign skip = accept && !f0_valid_r && port_valid == '0;
-  assign load = accept && !skip;
+  // Take a beat when the output has room for it and the two beats ahead
+  assign accept       = i_beat_valid && vec_count <= VEC_COUNT_W'(VEC_DEPTH - 3);
   assign o_beat_ready = accept;
 
-  // Address the bounds of each event in the packet's bank
-  always_comb begin
-    for (int port = 0; port < FILTER_PORTS; port++) begin
-      read_addr[port] = i_beat.bank
-          ? BOUNDS_ADDR_W'(i_beat.events[port].string_id) + BOUNDS_ADDR_W'(STRINGS)
-          : BOUNDS_ADDR_W'(i_beat.events[port].string_id);
-    end
-  end
-
-  // Stage 0 registers
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      f0_valid_r <= 1'b0;
-    end else if (load) begin
-      f0_valid_r <= 1'b1;
-    end else if (f0_advance) begin
-      f0_valid_r <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (load) begin
-      f0_end_r         <= i_beat.is_end;
-      f0_bank_r        <= i_beat.bank;
-      f0_event_valid_r <= port_valid;
-      f0_events_r      <= i_beat.events;
-    end
-  end
-
-  // Give every bounds copy its own address and enable registers. Each copy spans many
-  // macros, and one shared register cannot drive all their pins within a cycle.
-  for (genvar port = 0; port < FILTER_PORTS; port++) begin : g_bounds
-    logic                        read_r;
-    logic    [BOUNDS_ADDR_W-1:0] addr_r;
-    logic                        write_r;
-    logic    [BOUNDS_ADDR_W-1:0] write_addr_r;
-    window_t                     write_data_r;
-    logic                        read;
-    logic    [BOUNDS_ADDR_W-1:0] raddr;
-
-    (* keep *)
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
-        read_r <= 1'b0;
-      end else if (load) begin
-        read_r <= port_valid[port];
-      end else if (f0_advance) begin
-        read_r <= 1'b0;
-      end
-    end
-
-    (* keep *)
-    always_ff @(posedge i_clk) begin
-      if (load) begin
-        addr_r <= read_addr[port];
-      end
-    end
-
-    (* keep *)
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
-        write_r <= 1'b0;
-      end else begin
-        write_r <= i_table_write;
-      end
-    end
-
-    (* keep *)
-    always_ff @(posedge i_clk) begin
-      if (i_table_write) begin
-        write_addr_r <= i_table_addr;
-        write_data_r <= i_table_bounds;
-      end
-    end
-
-    // Port 0 also serves table reads, which hold stage 0 for the cycle
-    if (port == 0) begin : g_table
-      assign read  = read_r || i_table_read;
-      assign raddr = i_table_read ? i_table_addr : addr_r;
-    end else begin : g_traffic
-      assign read  = read_r;
-      assign raddr = addr_r;
-    end
-
-    thr_ram_1r1w #(
-        .DEPTH(BOUNDS_DEPTH),
-        .WIDTH($bits(window_t))
-    ) u_bounds (
-        .i_clk  (i_clk),
-        .i_write(write_r),
-        .i_waddr(write_addr_r),
-        .i_wdata(write_data_r),
-        .i_read (read),
-        .i_raddr(raddr),
-        .o_rdata(bounds[port])
-    );
-  end
-
-  assign o_table_bounds = bounds[0];
-
-  // Stage 1 registers, from stage 0 or straight from the input
+  // Stage 1 registers
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       f1_valid_r <= 1'b0;
     end else begin
-      f1_valid_r <= f0_advance || skip;
+      f1_valid_r <= accept;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (f0_advance) begin
-      f1_end_r         <= f0_end_r;
-      f1_bank_r        <= f0_bank_r;
-      f1_event_valid_r <= f0_event_valid_r;
-      f1_events_r      <= f0_events_r;
-    end else if (skip) begin
+    if (accept) begin
       f1_end_r         <= i_beat.is_end;
       f1_bank_r        <= i_beat.bank;
-      f1_event_valid_r <= '0;
+      f1_event_valid_r <= port_valid;
       f1_events_r      <= i_beat.events;
     end
   end
 
-  // Compare each event with its bounds
+  // Compare each event with the bounds it carries
   always_comb begin
     for (int port = 0; port < FILTER_PORTS; port++) begin
-      f1_qualified[port] = f1_event_valid_r[port] && f1_events_r[port].end_pos >= bounds[port].lo;
-      f1_below_hi[port]  = f1_events_r[port].end_pos <= bounds[port].hi;
+      f1_qualified[port] = f1_event_valid_r[port]
+          && f1_events_r[port].event_data.end_pos >= f1_events_r[port].bounds.lo;
+      f1_below_hi[port] = f1_events_r[port].event_data.end_pos <= f1_events_r[port].bounds.hi;
     end
   end
 
@@ -223,9 +100,10 @@ module thr_correlator_filter
     for (int port = 0; port < FILTER_PORTS; port++) begin
       for (int other = 0; other < FILTER_PORTS; other++) begin
         f1_earlier[port][other] = other != port
-            && f1_events_r[other].string_id == f1_events_r[port].string_id
-            && (f1_events_r[other].end_pos < f1_events_r[port].end_pos
-                || (f1_events_r[other].end_pos == f1_events_r[port].end_pos && other < port));
+            && f1_events_r[other].event_data.string_id == f1_events_r[port].event_data.string_id
+            && (f1_events_r[other].event_data.end_pos < f1_events_r[port].event_data.end_pos
+                || (f1_events_r[other].event_data.end_pos == f1_events_r[port].event_data.end_pos
+                    && other < port));
       end
     end
   end
@@ -252,7 +130,9 @@ module thr_correlator_filter
       f2_bank_r      <= f1_bank_r;
       f2_candidate_r <= f1_qualified & ~f1_beaten;
       f2_below_hi_r  <= f1_below_hi;
-      f2_events_r    <= f1_events_r;
+      for (int port = 0; port < FILTER_PORTS; port++) begin
+        f2_events_r[port] <= f1_events_r[port].event_data;
+      end
     end
   end
 
@@ -313,14 +193,31 @@ module thr_correlator_filter
       .i_valid(vec_push),
       .o_ready(vec_ready),
       .i_data (vec_in),
-      .o_valid(o_vec_valid),
-      .i_ready(i_vec_ready),
-      .o_data (o_vec),
+      .o_valid(stored_valid),
+      .i_ready(head_ready),
+      .o_data (stored_head),
       .o_count(vec_count)
   );
 
+  // Move the head into flops. The consumer decides its pop late in the cycle, and that
+  // decision would otherwise drive the read enable of every RAM of the queue.
+  thr_fifo #(
+      .DEPTH(HEAD_DEPTH),
+      .WIDTH($bits(pass_vec_t))
+  ) u_head_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(stored_valid),
+      .o_ready(head_ready),
+      .i_data (stored_head),
+      .o_valid(o_vec_valid),
+      .i_ready(i_vec_ready),
+      .o_data (o_vec),
+      .o_count(head_count)
+  );
+
   logic unused_ready;
-  assign unused_ready = vec_ready;
+  assign unused_ready = ^{vec_ready, head_count};
 
   // Verible does not converge on properties that span lines, so they stay unformatted.
   // verilog_format: off
@@ -380,7 +277,7 @@ module thr_correlator_filter
   end
 
   a_vec_no_loss : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      inside_r == int'(f0_valid_r) + int'(f1_valid_r) + int'(f2_valid_r) + int'(vec_count));
+      inside_r == int'(f1_valid_r) + int'(f2_valid_r) + int'(vec_count) + int'(head_count));
   a_pass_once : assert property (@(posedge i_clk) disable iff (!i_rst_n)
       vec_pop |-> !pass_repeat);
   a_bloom_ids : assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -4,16 +4,15 @@ package thr_correlator_pkg;
 
   import thr_pkg::*;
 
-  // Walker geometry. Short expanders hold only the short strings' entries and come
+  // Walker geometry, sized for the short events of a transfer. Short expanders come
   // first. Short events can go to any expander, Bloom-class events to Bloom expanders.
-  localparam int SHORT_EXPANDERS = 4;
-  localparam int BLOOM_EXPANDERS = 4;
+  localparam int SHORT_EXPANDERS = SMALL_BUILD ? 4 : 8;
+  localparam int BLOOM_EXPANDERS = SMALL_BUILD ? 4 : 8;
   localparam int EXPANDERS = SHORT_EXPANDERS + BLOOM_EXPANDERS;
-  localparam int LIST_BANKS = 16;
+  localparam int LIST_BANKS = SMALL_BUILD ? 16 : 32;
   localparam int LIST_BANK_W = $clog2(LIST_BANKS);
   localparam int LIST_ROWS = RULE_LIST_WORDS / LIST_BANKS;
   localparam int LIST_ROW_W = RULE_LIST_W - LIST_BANK_W;
-  localparam int LIST_COUNT_W = 13;
   localparam int COLUMN_RULE_W = RULE_ID_W - 2;
 
   // Scoreboard geometry, rule ID mod 32 picks the bank, and column c of a rule-list
@@ -34,18 +33,6 @@ package thr_correlator_pkg;
   // It saturates one above the Bloom expanders, which is all the drain needs to tell.
   localparam int TALLY_W = BLOOM_EXPANDERS + 1;
   typedef logic [TALLY_W-1:0] tally_t;
-
-  // End-position window
-  typedef struct packed {
-    logic [POS_W-1:0] hi;
-    logic [POS_W-1:0] lo;
-  } window_t;
-
-  // String table word used by the walker
-  typedef struct packed {
-    logic [LIST_COUNT_W-1:0] count;
-    logic [RULE_LIST_W-1:0]  pointer;
-  } list_ref_t;
 
   // Rule-list column
   typedef struct packed {
@@ -99,11 +86,10 @@ package thr_correlator_pkg;
 
   // Rule-list walk of one event
   typedef struct packed {
-    logic                    marker;
-    logic                    bank;
-    logic [LIST_COUNT_W-1:0] count;
-    logic [RULE_LIST_W-1:0]  pointer;
-    logic [POS_W-1:0]        end_pos;
+    logic             marker;
+    logic             bank;
+    list_ref_t        list;
+    logic [POS_W-1:0] end_pos;
   } job_t;
 
   // Rule-list read on one bank
@@ -115,16 +101,24 @@ package thr_correlator_pkg;
     logic [POS_W-1:0]      end_pos;
   } list_read_t;
 
-  // Scoreboard update for one (rule, slot) pair, the packet marker, or the update then the marker
+  // Scoreboard update for one (rule, slot) pair
   typedef struct packed {
-    logic               marker;
-    logic               valid;
     logic               bank;
     logic [GROUP_W-1:0] sub;
     logic [LOCAL_W-1:0] local_rule;
     logic [1:0]         slot;
     logic [POS_W-1:0]   end_pos;
   } entry_t;
+
+  // Update queued on a lane, tagged with its packet. A bank moves to the next tag once
+  // it has taken every entry the walker gave it for the packet.
+  localparam int PACKET_COUNTS = SMALL_BUILD ? 8 : 16;
+  localparam int PACKET_TAG_W = $clog2(PACKET_COUNTS) + 1;
+
+  typedef struct packed {
+    logic [PACKET_TAG_W-1:0] tag;
+    entry_t                  update;
+  } lane_entry_t;
 
   // Completed rule, the packet marker, or the rule then the marker
   typedef struct packed {

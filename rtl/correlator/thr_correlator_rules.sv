@@ -12,6 +12,7 @@ module thr_correlator_rules
 
     input  logic   [LIST_BANKS-1:0] i_push,
     input  entry_t [LIST_BANKS-1:0] i_entry,
+    input  logic                    i_marker,
     output logic                    o_room,
 
     output logic  [GROUP_BANKS-1:0] o_fire_valid,
@@ -26,51 +27,104 @@ module thr_correlator_rules
     output rule_t [GROUP_BANKS-1:0] o_rule_data
 );
 
-  localparam int IN_DEPTH = 8;
+  localparam int IN_DEPTH = SMALL_BUILD ? 8 : 16;
   localparam int IN_COUNT_W = $clog2(IN_DEPTH + 1);
-  localparam int OUT_DEPTH = 8;
+  localparam int OUT_DEPTH = SMALL_BUILD ? 8 : 16;
   localparam int OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
+  localparam int ARRIVAL_W = $clog2(LIST_BANKS + 1);
+
+  // Totals and entries taken are counted modulo 2^LOAD_W. Once a packet's total is known,
+  // the bank's entries of it still queued are fewer than that, so equal residues mean
+  // that none is left.
+  localparam int LOAD_W = $clog2(LIST_BANKS * IN_DEPTH + 2);
+  localparam int PACKETS_W = $clog2(PACKET_COUNTS);
+  localparam int PACKET_LEVEL_W = $clog2(PACKET_COUNTS + 1);
 
   // Entries the registered room flag does not see yet: the cycle of the flag, the one
   // before it, and the issue and lane registers of the walker
   localparam int IN_SLACK = 4;
 
-  logic   [ LIST_BANKS-1:0]                  in_valid;
-  entry_t [ LIST_BANKS-1:0]                  in_head;
-  logic   [ LIST_BANKS-1:0]                  in_pop;
-  logic   [ LIST_BANKS-1:0][ IN_COUNT_W-1:0] in_count;
-  logic   [ LIST_BANKS-1:0]                  in_room;
-  logic   [ LIST_BANKS-1:0]                  in_ready;
-  logic                                      room_r;
-  logic   [ LIST_BANKS-1:0]                  pending;
-  logic   [ LIST_BANKS-1:0]                  at_marker;
-  logic   [ LIST_BANKS-1:0]                  consumed_r;
-  logic   [ LIST_BANKS-1:0]                  consumed_nxt;
-  logic                                      all_markers;
-  logic                                      marker_go;
-  logic   [GROUP_BANKS-1:0]                  out_room;
-  logic   [GROUP_BANKS-1:0]                  take;
-  logic   [GROUP_BANKS-1:0]                  go;
-  entry_t [GROUP_BANKS-1:0]                  selected;
-  logic   [GROUP_BANKS-1:0][LIST_BANK_W-1:0] pick;
+  // Packet totals the room flag does not see yet: the markers of IN_SLACK, the one of
+  // the arrival register, and one more because the total store must never fill
+  localparam int PACKET_SLACK = IN_SLACK + 2;
 
-  logic   [ LIST_BANKS-1:0]                  head_marker;
-  logic                                      write_r;
-  logic   [    GROUP_W-1:0]                  write_sub_r;
-  logic   [RULE_ADDR_W-1:0]                  write_addr_r;
-  rule_t                                     write_data_r;
+  logic        [    LIST_BANKS-1:0]                   in_valid;
+  lane_entry_t [    LIST_BANKS-1:0]                   in_head;
+  logic        [    LIST_BANKS-1:0]                   in_pop;
+  logic        [    LIST_BANKS-1:0][  IN_COUNT_W-1:0] in_count;
+  logic        [    LIST_BANKS-1:0]                   in_room;
+  logic        [    LIST_BANKS-1:0]                   in_ready;
+  lane_entry_t [    LIST_BANKS-1:0]                   in_item;
+  logic                                               room_r;
+  logic        [    LIST_BANKS-1:0]                   pending;
+  logic        [   GROUP_BANKS-1:0]                   out_room;
+  logic        [   GROUP_BANKS-1:0]                   take;
+  logic        [   GROUP_BANKS-1:0]                   go;
+  logic        [   GROUP_BANKS-1:0]                   finish;
+  entry_t      [   GROUP_BANKS-1:0]                   selected;
+  logic        [   GROUP_BANKS-1:0][  LIST_BANKS-1:0] pick;
+
+  logic        [  PACKET_TAG_W-1:0]                   push_tag_r;
+  logic        [   GROUP_BANKS-1:0][   ARRIVAL_W-1:0] arrivals;
+  logic        [   GROUP_BANKS-1:0][   ARRIVAL_W-1:0] arrivals_r;
+  logic                                               marker_r;
+  logic        [   GROUP_BANKS-1:0][      LOAD_W-1:0] load_r;
+  logic        [   GROUP_BANKS-1:0][      LOAD_W-1:0] load_sum;
+  logic        [   GROUP_BANKS-1:0][      LOAD_W-1:0] loads_r        [PACKET_COUNTS];
+  logic        [ PACKET_COUNTS-1:0]                   known_r;
+  logic        [ PACKET_COUNTS-1:0][ GROUP_BANKS-1:0] finished_r;
+  logic        [     PACKETS_W-1:0]                   write_packet_r;
+  logic        [     PACKETS_W-1:0]                   oldest_r;
+  logic        [PACKET_LEVEL_W-1:0]                   packets_r;
+  logic                                               retire;
+  logic        [   GROUP_BANKS-1:0][   PACKETS_W-1:0] bank_packet_r;
+  logic        [   GROUP_BANKS-1:0][PACKET_TAG_W-1:0] bank_tag_r;
+  logic        [   GROUP_BANKS-1:0][      LOAD_W-1:0] taken_r;
+  logic        [   GROUP_BANKS-1:0]                   bank_known;
+  logic        [   GROUP_BANKS-1:0]                   all_taken;
+  logic        [   GROUP_BANKS-1:0]                   one_left;
+
+  logic                                               write_r;
+  logic        [       GROUP_W-1:0]                   write_sub_r;
+  logic        [   RULE_ADDR_W-1:0]                   write_addr_r;
+  rule_t                                              write_data_r;
+
+  // Count the set bits of a lane vector in a balanced tree
+  function automatic logic [ARRIVAL_W-1:0] count_lanes(logic [LIST_BANKS-1:0] bits);
+    logic [ARRIVAL_W-1:0] node[2*LIST_BANKS-1];
+    for (int leaf = 0; leaf < LIST_BANKS; leaf++) begin
+      node[LIST_BANKS-1+leaf] = ARRIVAL_W'(bits[leaf]);
+    end
+    for (int n = LIST_BANKS - 2; n >= 0; n--) begin
+      node[n] = node[2*n+1] + node[2*n+2];
+    end
+    return node[0];
+  endfunction
+
+  // Tag each entry with the packet being pushed. The walker marks the end of a packet
+  // after every entry of it, in the cycle of its last entries at the latest.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      push_tag_r <= '0;
+    end else if (i_marker) begin
+      push_tag_r <= push_tag_r + 1'b1;
+    end
+  end
 
   // One queue per rule-list lane, holding this column of each word
   for (genvar lane = 0; lane < LIST_BANKS; lane++) begin : g_lane
+    assign in_item[lane].tag    = push_tag_r;
+    assign in_item[lane].update = i_entry[lane];
+
     thr_fifo #(
         .DEPTH(IN_DEPTH),
-        .WIDTH($bits(entry_t))
+        .WIDTH($bits(lane_entry_t))
     ) u_queue (
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n),
         .i_valid(i_push[lane]),
         .o_ready(in_ready[lane]),
-        .i_data (i_entry[lane]),
+        .i_data (in_item[lane]),
         .o_valid(in_valid[lane]),
         .i_ready(in_pop[lane]),
         .o_data (in_head[lane]),
@@ -83,69 +137,159 @@ module thr_correlator_rules
     if (!i_rst_n) begin
       room_r <= 1'b0;
     end else begin
-      room_r <= &in_room;
+      room_r <= &in_room && packets_r <= PACKET_LEVEL_W'(PACKET_COUNTS - PACKET_SLACK);
     end
   end
 
   assign o_room = room_r;
 
-  // Give each bank the lowest lane whose head names one of its rules
+  // Count the entries each bank receives, registered before the sum because the
+  // entries come straight from the rule-list RAMs
   always_comb begin
-    logic [LIST_BANKS-1:0] taken;
-    taken = '0;
-    for (int lane = 0; lane < LIST_BANKS; lane++) begin
-      head_marker[lane] = in_head[lane].marker;
-      pending[lane] = in_valid[lane] && in_head[lane].valid && !consumed_r[lane];
-      at_marker[lane] = in_valid[lane] && in_head[lane].marker && !pending[lane];
-    end
+    logic [LIST_BANKS-1:0] bank_push;
     for (int sub = 0; sub < GROUP_BANKS; sub++) begin
-      take[sub]     = 1'b0;
-      selected[sub] = '0;
-      pick[sub]     = '0;
-      for (int lane = LIST_BANKS - 1; lane >= 0; lane--) begin
-        if (pending[lane] && in_head[lane].sub == GROUP_W'(sub)) begin
-          take[sub]     = 1'b1;
-          selected[sub] = in_head[lane];
-          pick[sub]     = LIST_BANK_W'(lane);
-        end
+      for (int lane = 0; lane < LIST_BANKS; lane++) begin
+        bank_push[lane] = i_push[lane] && i_entry[lane].sub == GROUP_W'(sub);
       end
-      go[sub] = take[sub] && out_room[sub] && !i_rule_read;
-      if (go[sub]) begin
-        taken[pick[sub]] = 1'b1;
-      end
-    end
-
-    // Every bank takes the marker in the same cycle, once every lane is at it or its last
-    // entry is taken in this cycle
-    all_markers = 1'b1;
-    for (int lane = 0; lane < LIST_BANKS; lane++) begin
-      if (!(at_marker[lane] || (taken[lane] && in_head[lane].marker))) begin
-        all_markers = 1'b0;
-      end
-    end
-    marker_go    = all_markers && &out_room && !i_rule_read;
-
-    in_pop       = '0;
-    consumed_nxt = consumed_r;
-    if (marker_go) begin
-      in_pop       = '1;
-      consumed_nxt = '0;
-    end else begin
-      for (int sub = 0; sub < GROUP_BANKS; sub++) begin
-        if (go[sub] && selected[sub].marker) begin
-          consumed_nxt[pick[sub]] = 1'b1;
-        end else if (go[sub]) begin
-          in_pop[pick[sub]] = 1'b1;
-        end
-      end
+      arrivals[sub] = count_lanes(bank_push);
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      consumed_r <= '0;
+      marker_r <= 1'b0;
     end else begin
-      consumed_r <= consumed_nxt;
+      marker_r <= i_marker;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    arrivals_r <= arrivals;
+  end
+
+  // Total each bank's entries of the packet, and store the totals at its end
+  always_comb begin
+    for (int sub = 0; sub < GROUP_BANKS; sub++) begin
+      load_sum[sub] = load_r[sub] + LOAD_W'(arrivals_r[sub]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      load_r <= '0;
+    end else begin
+      load_r <= marker_r ? '0 : load_sum;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (marker_r) begin
+      loads_r[write_packet_r] <= load_sum;
+    end
+  end
+
+  // Retire the oldest packet once every bank has finished it
+  assign retire = known_r[oldest_r] && finished_r[oldest_r] == '1;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      known_r        <= '0;
+      finished_r     <= '0;
+      write_packet_r <= '0;
+      oldest_r       <= '0;
+      packets_r      <= '0;
+    end else begin
+      for (int sub = 0; sub < GROUP_BANKS; sub++) begin
+        if (finish[sub]) begin
+          finished_r[bank_packet_r[sub]][sub] <= 1'b1;
+        end
+      end
+      if (marker_r) begin
+        known_r[write_packet_r] <= 1'b1;
+        write_packet_r          <= write_packet_r + 1'b1;
+      end
+      if (retire) begin
+        known_r[oldest_r]    <= 1'b0;
+        finished_r[oldest_r] <= '0;
+        oldest_r             <= oldest_r + 1'b1;
+      end
+      packets_r <= packets_r + PACKET_LEVEL_W'(marker_r) - PACKET_LEVEL_W'(retire);
+    end
+  end
+
+  // Compare each bank's entries taken with the total of its packet, once known. A bank
+  // on the packet being closed takes the total from the adder, a cycle before the store.
+  always_comb begin
+    logic [LOAD_W-1:0] load;
+    logic              closing;
+    for (int sub = 0; sub < GROUP_BANKS; sub++) begin
+      closing         = marker_r && bank_packet_r[sub] == write_packet_r;
+      load            = closing ? load_sum[sub] : loads_r[bank_packet_r[sub]][sub];
+      bank_known[sub] = known_r[bank_packet_r[sub]] || closing;
+      all_taken[sub]  = load == taken_r[sub];
+      one_left[sub]   = load == taken_r[sub] + 1'b1;
+    end
+  end
+
+  // Give each bank the lowest lane whose head is an entry of the bank's packet. The pick
+  // and the select are balanced trees, because a priority chain through every lane is
+  // too deep.
+  always_comb begin
+    logic   [ LIST_BANKS-1:0] match;
+    logic   [ LIST_BANKS-1:0] column;
+    logic   [GROUP_BANKS-1:0] picker;
+    entry_t                   chosen;
+    for (int lane = 0; lane < LIST_BANKS; lane++) begin
+      pending[lane] = in_valid[lane];
+    end
+    for (int sub = 0; sub < GROUP_BANKS; sub++) begin
+      for (int lane = 0; lane < LIST_BANKS; lane++) begin
+        match[lane] = pending[lane] && in_head[lane].update.sub == GROUP_W'(sub)
+                   && in_head[lane].tag == bank_tag_r[sub];
+      end
+      for (int lane = 0; lane < LIST_BANKS; lane++) begin
+        pick[sub][lane] = match[lane] && (match & LIST_BANKS'((64'(1) << lane) - 1)) == '0;
+      end
+      for (int i = 0; i < $bits(entry_t); i++) begin
+        for (int lane = 0; lane < LIST_BANKS; lane++) begin
+          column[lane] = pick[sub][lane] && in_head[lane].update[i];
+        end
+        chosen[i] = column != '0;
+      end
+      take[sub] = match != '0;
+      selected[sub] = chosen;
+      go[sub] = take[sub] && out_room[sub] && !i_rule_read;
+
+      // Finish the packet with its last entry or after it
+      finish[sub]   = bank_known[sub] && (all_taken[sub] || (one_left[sub] && go[sub]))
+                   && out_room[sub] && !i_rule_read;
+    end
+
+    // Pop the entries taken
+    for (int lane = 0; lane < LIST_BANKS; lane++) begin
+      for (int sub = 0; sub < GROUP_BANKS; sub++) begin
+        picker[sub] = go[sub] && pick[sub][lane];
+      end
+      in_pop[lane] = picker != '0;
+    end
+  end
+
+  // Move each bank to its next packet
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bank_packet_r <= '0;
+      bank_tag_r    <= '0;
+      taken_r       <= '0;
+    end else begin
+      for (int sub = 0; sub < GROUP_BANKS; sub++) begin
+        if (finish[sub]) begin
+          bank_packet_r[sub] <= bank_packet_r[sub] + 1'b1;
+          bank_tag_r[sub]    <= bank_tag_r[sub] + 1'b1;
+          taken_r[sub]       <= '0;
+        end else if (go[sub]) begin
+          taken_r[sub] <= taken_r[sub] + 1'b1;
+        end
+      end
     end
   end
 
@@ -232,14 +376,14 @@ module thr_correlator_rules
       if (!i_rst_n) begin
         s1_valid_r <= 1'b0;
       end else begin
-        s1_valid_r <= go[sub] || marker_go;
+        s1_valid_r <= go[sub] || finish[sub];
       end
     end
 
     always_ff @(posedge i_clk) begin
-      if (go[sub] || marker_go) begin
+      if (go[sub] || finish[sub]) begin
         s1_entry_r  <= go[sub];
-        s1_marker_r <= marker_go;
+        s1_marker_r <= finish[sub];
         s1_local_r  <= selected[sub].local_rule;
         s1_slot_r   <= selected[sub].slot;
         s1_end_r    <= selected[sub].end_pos;
@@ -365,7 +509,7 @@ module thr_correlator_rules
       if (!i_rst_n) begin
         out_inside_r <= 0;
       end else begin
-        out_inside_r <= out_inside_r + int'(go[sub] || marker_go)
+        out_inside_r <= out_inside_r + int'(go[sub] || finish[sub])
             - int'(o_fire_valid[sub] && i_fire_ready[sub]) - int'(s2_valid_r && !out_push);
       end
     end
@@ -383,12 +527,76 @@ module thr_correlator_rules
   // Verible does not converge on properties that span lines, so they stay unformatted.
   // verilog_format: off
 `ifndef SYNTHESIS
+  logic pick_ok;
+  int   outstanding_r[GROUP_BANKS][1<<PACKET_TAG_W];
+  logic last_taken;
+  logic load_ok;
+
+  // Count each bank's queued entries by packet tag, apart from the totals
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int sub = 0; sub < GROUP_BANKS; sub++) begin
+        for (int tag = 0; tag < 1 << PACKET_TAG_W; tag++) begin
+          outstanding_r[sub][tag] <= 0;
+        end
+      end
+    end else begin
+      for (int sub = 0; sub < GROUP_BANKS; sub++) begin
+        outstanding_r[sub][push_tag_r] <= outstanding_r[sub][push_tag_r]
+            + (push_tag_r == bank_tag_r[sub] ? -int'(go[sub]) : 0) + int'(arrivals[sub]);
+        if (push_tag_r != bank_tag_r[sub]) begin
+          outstanding_r[sub][bank_tag_r[sub]] <= outstanding_r[sub][bank_tag_r[sub]]
+              - int'(go[sub]);
+        end
+      end
+    end
+  end
+
+  // Check that every finishing bank leaves no entry of its packet behind, and that a
+  // known total less the entries taken is what the bank still has queued
+  always_comb begin
+    last_taken = 1'b1;
+    load_ok    = 1'b1;
+    for (int sub = 0; sub < GROUP_BANKS; sub++) begin
+      if (finish[sub] && outstanding_r[sub][bank_tag_r[sub]] != int'(go[sub])) begin
+        last_taken = 1'b0;
+      end
+      if (known_r[bank_packet_r[sub]] && outstanding_r[sub][bank_tag_r[sub]]
+          != int'(LOAD_W'(loads_r[bank_packet_r[sub]][sub] - taken_r[sub]))) begin
+        load_ok = 1'b0;
+      end
+      if (finish[sub] && all_taken[sub] && go[sub]) begin
+        load_ok = 1'b0;
+      end
+    end
+  end
+
+  // Each bank picks at most one pending lane, and no lane goes to two banks
+  always_comb begin
+    logic [LIST_BANKS-1:0] any;
+    any     = '0;
+    pick_ok = 1'b1;
+    for (int sub = 0; sub < GROUP_BANKS; sub++) begin
+      pick_ok = pick_ok && $onehot0(pick[sub]) && (pick[sub] & ~pending) == '0
+          && (pick[sub] & any) == '0;
+      any = any | pick[sub];
+    end
+  end
+
   a_in_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_push & ~in_ready) == '0);
   a_marker_last : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      marker_go |-> in_valid == '1 && head_marker == '1);
+      last_taken);
   a_pop_once : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !marker_go |-> $countones(in_pop) <= $countones(go));
+      $countones(in_pop) == $countones(go));
+  a_load_total : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      load_ok);
+  a_packets_room : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      32'(packets_r) < PACKET_COUNTS && !(marker_r && known_r[write_packet_r]));
+  a_bank_in_order : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      finish[0] |-> !finished_r[bank_packet_r[0]][0]);
+  a_pick_one_hot : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      pick_ok);
 `endif
   // verilog_format: on
 

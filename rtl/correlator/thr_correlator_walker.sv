@@ -4,8 +4,6 @@ module thr_correlator_walker
   import thr_pkg::*;
   import thr_correlator_pkg::*;
 #(
-    localparam int REF_DEPTH   = 2 * STRINGS,
-    localparam int REF_ADDR_W  = $clog2(REF_DEPTH),
     localparam int LIST_ADDR_W = LIST_ROW_W + 1,
     localparam int EXPANDER_W  = $clog2(EXPANDERS)
 ) (
@@ -20,12 +18,6 @@ module thr_correlator_walker
     output list_read_t [LIST_BANKS-1:0] o_lane,
     output list_word_t [LIST_BANKS-1:0] o_lane_word,
 
-    input  logic                         i_ref_write,
-    input  logic                         i_ref_read,
-    input  logic                         i_ref_bank,
-    input  logic       [STRING_ID_W-1:0] i_ref_index,
-    input  list_ref_t                    i_ref_data,
-    output list_ref_t                    o_ref_data,
     input  logic                         i_list_write,
     input  logic                         i_list_read,
     input  logic       [LIST_BANK_W-1:0] i_list_bank,
@@ -34,187 +26,64 @@ module thr_correlator_walker
     output list_word_t [ LIST_BANKS-1:0] o_list_data
 );
 
-  localparam int QUEUE_DEPTH = 4;
-  localparam int QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
-  localparam int JOB_DEPTH = 4;
+  localparam int JOB_DEPTH = 8;
   localparam int JOB_COUNT_W = $clog2(JOB_DEPTH + 1);
-  localparam int SHORT_DEPTH = 2 * SHORT_ENTRIES;
-  localparam int SHORT_ADDR_W = $clog2(SHORT_DEPTH);
   localparam int RUN_W = LIST_BANK_W + 1;
 
-  // The first Bloom expander's string table also serves table reads
-  localparam int READER = SHORT_EXPANDERS;
+  logic                                          job_ready_all;
+  logic       [ EXPANDERS-1:0]                   job_ready;
+  logic       [ EXPANDERS-1:0]                   job_push;
+  job_t       [ EXPANDERS-1:0]                   job_in;
+  logic       [ EXPANDERS-1:0]                   job_valid;
+  job_t       [ EXPANDERS-1:0]                   job_head;
+  logic       [ EXPANDERS-1:0]                   job_pop;
+  logic       [ EXPANDERS-1:0][ JOB_COUNT_W-1:0] job_count;
 
-  logic                                            queue_ready_all;
-  logic        [ EXPANDERS-1:0]                    queue_ready;
-  logic        [ EXPANDERS-1:0]                    queue_valid;
-  walk_event_t [ EXPANDERS-1:0]                    queue_head;
-  logic        [ EXPANDERS-1:0]                    lookup;
-  list_ref_t   [ EXPANDERS-1:0]                    ref_data;
-  logic        [ EXPANDERS-1:0]                    e1_valid_r;
-  walk_event_t [ EXPANDERS-1:0]                    e1_event_r;
-  logic        [ EXPANDERS-1:0][QUEUE_COUNT_W-1:0] queue_count;
-  logic        [ EXPANDERS-1:0]                    job_ready;
-  logic        [ EXPANDERS-1:0]                    job_push;
-  job_t        [ EXPANDERS-1:0]                    job_in;
-  logic        [ EXPANDERS-1:0]                    job_valid;
-  job_t        [ EXPANDERS-1:0]                    job_head;
-  logic        [ EXPANDERS-1:0]                    job_pop;
-  logic        [ EXPANDERS-1:0][  JOB_COUNT_W-1:0] job_count;
+  logic       [ EXPANDERS-1:0]                   started_r;
+  logic       [ EXPANDERS-1:0]                   started_nxt;
+  logic       [ EXPANDERS-1:0][ LIST_BANK_W-1:0] next_bank_r;
+  logic       [ EXPANDERS-1:0][ LIST_BANK_W-1:0] next_bank_nxt;
+  logic       [ EXPANDERS-1:0][  LIST_ROW_W-1:0] next_row_r;
+  logic       [ EXPANDERS-1:0][  LIST_ROW_W-1:0] next_row_nxt;
+  logic       [ EXPANDERS-1:0][LIST_COUNT_W-1:0] left_r;
+  logic       [ EXPANDERS-1:0][LIST_COUNT_W-1:0] left_nxt;
+  logic       [ EXPANDERS-1:0][ LIST_BANK_W-1:0] walk_bank;
+  logic       [ EXPANDERS-1:0][  LIST_ROW_W-1:0] walk_row;
+  logic       [ EXPANDERS-1:0][LIST_COUNT_W-1:0] walk_left;
+  logic       [ EXPANDERS-1:0][       RUN_W-1:0] run;
+  logic       [ EXPANDERS-1:0][  LIST_BANKS-1:0] request;
+  logic       [LIST_BANKS-1:0][   EXPANDERS-1:0] requesters;
+  logic       [ EXPANDERS-1:0][   EXPANDERS-1:0] higher;
+  logic       [ EXPANDERS-1:0][  LIST_BANKS-1:0] grant;
+  logic       [ EXPANDERS-1:0][       RUN_W-1:0] granted;
+  logic       [ EXPANDERS-1:0]                   job_done;
+  logic       [ EXPANDERS-1:0]                   marker_done;
+  logic       [ EXPANDERS-1:0]                   run_clear;
+  logic       [ EXPANDERS-1:0]                   run_open;
+  logic       [EXPANDER_W-1:0]                   first_r;
+  logic                                          issue_run;
+  logic                                          all_markers;
+  logic                                          direct_marker;
+  list_read_t [LIST_BANKS-1:0]                   issue;
+  list_read_t [LIST_BANKS-1:0]                   issue_r;
+  list_read_t [LIST_BANKS-1:0]                   lane_r;
+  list_word_t [LIST_BANKS-1:0]                   list_rdata;
 
-  logic        [ EXPANDERS-1:0]                    started_r;
-  logic        [ EXPANDERS-1:0]                    started_nxt;
-  logic        [ EXPANDERS-1:0][  LIST_BANK_W-1:0] next_bank_r;
-  logic        [ EXPANDERS-1:0][  LIST_BANK_W-1:0] next_bank_nxt;
-  logic        [ EXPANDERS-1:0][   LIST_ROW_W-1:0] next_row_r;
-  logic        [ EXPANDERS-1:0][   LIST_ROW_W-1:0] next_row_nxt;
-  logic        [ EXPANDERS-1:0][ LIST_COUNT_W-1:0] left_r;
-  logic        [ EXPANDERS-1:0][ LIST_COUNT_W-1:0] left_nxt;
-  logic        [ EXPANDERS-1:0][  LIST_BANK_W-1:0] walk_bank;
-  logic        [ EXPANDERS-1:0][   LIST_ROW_W-1:0] walk_row;
-  logic        [ EXPANDERS-1:0][ LIST_COUNT_W-1:0] walk_left;
-  logic        [ EXPANDERS-1:0][        RUN_W-1:0] run;
-  logic        [ EXPANDERS-1:0][   LIST_BANKS-1:0] request;
-  logic        [ EXPANDERS-1:0][   LIST_BANKS-1:0] grant;
-  logic        [ EXPANDERS-1:0][        RUN_W-1:0] granted;
-  logic        [ EXPANDERS-1:0]                    job_done;
-  logic        [ EXPANDERS-1:0]                    run_clear;
-  logic        [ EXPANDERS-1:0]                    run_open;
-  logic        [EXPANDER_W-1:0]                    first_r;
-  logic                                            issue_run;
-  logic                                            all_markers;
-  logic                                            direct_marker;
-  list_read_t  [LIST_BANKS-1:0]                    issue;
-  list_read_t  [LIST_BANKS-1:0]                    issue_r;
-  list_read_t  [LIST_BANKS-1:0]                    lane_r;
-  list_word_t  [LIST_BANKS-1:0]                    list_rdata;
-
-  // Event queues, one slot of the bundle per expander
-  assign queue_ready_all = &queue_ready;
-  assign o_event_ready   = queue_ready_all;
+  // Take a bundle when every expander has room for its slot
+  assign job_ready_all = &job_ready;
+  assign o_event_ready = job_ready_all;
 
   for (genvar k = 0; k < EXPANDERS; k++) begin : g_expander
-    logic write_r;
-    logic write_bank_r;
-    logic [STRING_ID_W-1:0] write_index_r;
-    list_ref_t write_data_r;
 
-    thr_fifo #(
-        .DEPTH(QUEUE_DEPTH),
-        .WIDTH($bits(walk_event_t))
-    ) u_queue (
-        .i_clk  (i_clk),
-        .i_rst_n(i_rst_n),
-        .i_valid(i_event_valid && queue_ready_all && (i_event[k].valid || i_event[k].marker)),
-        .o_ready(queue_ready[k]),
-        .i_data (i_event[k]),
-        .o_valid(queue_valid[k]),
-        .i_ready(lookup[k]),
-        .o_data (queue_head[k]),
-        .o_count(queue_count[k])
-    );
+    // Queue the walk of the event's list, empty for a marker alone
+    assign job_push[k] = i_event_valid && job_ready_all && (i_event[k].valid || i_event[k].marker);
 
-    // Look up the list of the event's string
-    assign lookup[k] = queue_valid[k] && !(k == READER && i_ref_read)
-                    && job_count[k] + JOB_COUNT_W'(e1_valid_r[k]) < JOB_COUNT_W'(JOB_DEPTH);
-
-    // Register table writes next to each copy of the string table
-    (* keep *)
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
-        write_r <= 1'b0;
-      end else begin
-        write_r <= i_ref_write;
-      end
-    end
-
-    (* keep *)
-    always_ff @(posedge i_clk) begin
-      if (i_ref_write) begin
-        write_bank_r  <= i_ref_bank;
-        write_index_r <= i_ref_index;
-        write_data_r  <= i_ref_data;
-      end
-    end
-
-    if (k < SHORT_EXPANDERS) begin : g_short
-      logic [SHORT_ADDR_W-1:0] raddr;
-      logic [SHORT_ADDR_W-1:0] waddr;
-
-      // Hold only the short strings' entries, which short events name
-      assign raddr = {
-        queue_head[k].bank,
-        (SHORT_ADDR_W - 1)'(queue_head[k].event_data.string_id - STRING_ID_W'(SHORT_ID_BASE))
-      };
-      assign waddr = {
-        write_bank_r, (SHORT_ADDR_W - 1)'(write_index_r - STRING_ID_W'(SHORT_ID_BASE))
-      };
-
-      thr_ram_1r1w #(
-          .DEPTH(SHORT_DEPTH),
-          .WIDTH($bits(list_ref_t))
-      ) u_refs (
-          .i_clk  (i_clk),
-          .i_write(write_r && 32'(write_index_r) >= SHORT_ID_BASE),
-          .i_waddr(waddr),
-          .i_wdata(write_data_r),
-          .i_read (lookup[k]),
-          .i_raddr(raddr),
-          .o_rdata(ref_data[k])
-      );
-    end else begin : g_bloom
-      logic [REF_ADDR_W-1:0] raddr;
-      logic [REF_ADDR_W-1:0] waddr;
-
-      always_comb begin
-        if (k == READER && i_ref_read) begin
-          raddr = i_ref_bank
-              ? REF_ADDR_W'(i_ref_index) + REF_ADDR_W'(STRINGS) : REF_ADDR_W'(i_ref_index);
-        end else begin
-          raddr = queue_head[k].bank
-              ? REF_ADDR_W'(queue_head[k].event_data.string_id) + REF_ADDR_W'(STRINGS)
-              : REF_ADDR_W'(queue_head[k].event_data.string_id);
-        end
-        waddr = write_bank_r
-            ? REF_ADDR_W'(write_index_r) + REF_ADDR_W'(STRINGS) : REF_ADDR_W'(write_index_r);
-      end
-
-      thr_ram_1r1w #(
-          .DEPTH(REF_DEPTH),
-          .WIDTH($bits(list_ref_t))
-      ) u_refs (
-          .i_clk  (i_clk),
-          .i_write(write_r),
-          .i_waddr(waddr),
-          .i_wdata(write_data_r),
-          .i_read (lookup[k] || (k == READER && i_ref_read)),
-          .i_raddr(raddr),
-          .o_rdata(ref_data[k])
-      );
-    end
-
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
-        e1_valid_r[k] <= 1'b0;
-      end else begin
-        e1_valid_r[k] <= lookup[k];
-      end
-    end
-
-    always_ff @(posedge i_clk) begin
-      if (lookup[k]) begin
-        e1_event_r[k] <= queue_head[k];
-      end
-    end
-
-    // Queue the walk of the list
-    assign job_push[k] = e1_valid_r[k];
     always_comb begin
-      job_in[k].marker  = e1_event_r[k].marker;
-      job_in[k].bank    = e1_event_r[k].bank;
-      job_in[k].count   = e1_event_r[k].valid ? ref_data[k].count : '0;
-      job_in[k].pointer = ref_data[k].pointer;
-      job_in[k].end_pos = e1_event_r[k].event_data.end_pos;
+      job_in[k].marker       = i_event[k].marker;
+      job_in[k].bank         = i_event[k].bank;
+      job_in[k].list.pointer = i_event[k].event_data.list.pointer;
+      job_in[k].list.count   = i_event[k].valid ? i_event[k].event_data.list.count : '0;
+      job_in[k].end_pos      = i_event[k].event_data.end_pos;
     end
 
     thr_fifo #(
@@ -233,9 +102,10 @@ module thr_correlator_walker
     );
 
     // Continue the job at the head, or start it from its pointer and count
-    assign walk_bank[k] = started_r[k] ? next_bank_r[k] : job_head[k].pointer[LIST_BANK_W-1:0];
-    assign walk_row[k]  = started_r[k] ? next_row_r[k] : job_head[k].pointer[RULE_LIST_W-1:LIST_BANK_W];
-    assign walk_left[k] = started_r[k] ? left_r[k] : job_head[k].count;
+    assign walk_bank[k] = started_r[k] ? next_bank_r[k] : job_head[k].list.pointer[LIST_BANK_W-1:0];
+    assign walk_row[k] = started_r[k]
+        ? next_row_r[k] : job_head[k].list.pointer[RULE_LIST_W-1:LIST_BANK_W];
+    assign walk_left[k] = started_r[k] ? left_r[k] : job_head[k].list.count;
 
     // Request the next words of the list, one bank each, wrapping into the next row
     always_comb begin
@@ -249,10 +119,8 @@ module thr_correlator_walker
     end
   end
 
-  assign o_ref_data = ref_data[READER];
-
   logic unused_levels;
-  assign unused_levels = ^{queue_count, job_ready};
+  assign unused_levels = ^job_count;
 
   // Grant each expander the words of its run up to the first bank that an expander of
   // higher priority requests. Comparing with requests rather than grants keeps the
@@ -279,23 +147,39 @@ module thr_correlator_walker
     return length;
   endfunction
 
+  // Order the expanders from the rotating first one
+  always_comb begin
+    for (int k = 0; k < EXPANDERS; k++) begin
+      for (int other = 0; other < EXPANDERS; other++) begin
+        higher[k][other] = rank(EXPANDER_W'(other), first_r) < rank(EXPANDER_W'(k), first_r);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int bank = 0; bank < LIST_BANKS; bank++) begin
+      for (int k = 0; k < EXPANDERS; k++) begin
+        requesters[bank][k] = request[k][bank];
+      end
+    end
+  end
+
   always_comb begin
     for (int k = 0; k < EXPANDERS; k++) begin
       logic [LIST_BANKS-1:0] blocked;
       logic [LIST_BANKS-1:0] open;
       logic [LIST_BANKS-1:0] clear;
       logic [LIST_BANKS-1:0] reach;
-      blocked = '0;
-      for (int other = 0; other < EXPANDERS; other++) begin
-        if (rank(EXPANDER_W'(other), first_r) < rank(EXPANDER_W'(k), first_r)) begin
-          blocked = blocked | request[other];
-        end
+
+      // Find the banks an expander of higher priority requests, one OR tree a bank
+      for (int bank = 0; bank < LIST_BANKS; bank++) begin
+        blocked[bank] = (requesters[bank] & higher[k]) != '0;
       end
       run_clear[k] = (request[k] & blocked) == '0;
 
       // Walk the run from its first bank, stopping at the first blocked one. Each step
-      // takes its own AND over the steps before it, because a chain through all sixteen
-      // is too deep for the cycle.
+      // takes its own AND over the steps before it, because a chain through all the
+      // banks is too deep for the cycle.
       for (int step = 0; step < LIST_BANKS; step++) begin
         clear[step] = RUN_W'(step) < run[k]
                    && !blocked[LIST_BANK_W'(walk_bank[k]+LIST_BANK_W'(step))];
@@ -307,22 +191,30 @@ module thr_correlator_walker
       for (int bank = 0; bank < LIST_BANKS; bank++) begin
         grant[k][bank] = open[LIST_BANK_W'(LIST_BANK_W'(bank)-walk_bank[k])];
       end
-      granted[k] = run_length(open);
+      granted[k]  = run_length(open);
       run_open[k] = open[0];
     end
   end
 
-  // Place the granted words on their banks
+  // Place the granted words on their banks. Grants are one-hot per bank, so each field
+  // bit is an OR tree over the expanders. The row wraps with its width, which takes a
+  // list on from the last rule-list word to word 0.
   always_comb begin
-    issue = '0;
-    for (int k = 0; k < EXPANDERS; k++) begin
-      for (int bank = 0; bank < LIST_BANKS; bank++) begin
-        if (grant[k][bank]) begin
-          issue[bank].valid = 1'b1;
-          issue[bank].bank = job_head[k].bank;
-          issue[bank].row = LIST_BANK_W'(bank) >= walk_bank[k] ? walk_row[k] : walk_row[k] + 1'b1;
-          issue[bank].end_pos = job_head[k].end_pos;
+    list_read_t [EXPANDERS-1:0] offer;
+    logic       [EXPANDERS-1:0] column;
+    for (int bank = 0; bank < LIST_BANKS; bank++) begin
+      for (int k = 0; k < EXPANDERS; k++) begin
+        offer[k]         = '0;
+        offer[k].valid   = 1'b1;
+        offer[k].bank    = job_head[k].bank;
+        offer[k].row     = LIST_BANK_W'(bank) >= walk_bank[k] ? walk_row[k] : walk_row[k] + 1'b1;
+        offer[k].end_pos = job_head[k].end_pos;
+      end
+      for (int i = 0; i < $bits(list_read_t); i++) begin
+        for (int k = 0; k < EXPANDERS; k++) begin
+          column[k] = grant[k][bank] && offer[k][i];
         end
+        issue[bank][i] = column != '0;
       end
     end
   end
@@ -330,20 +222,18 @@ module thr_correlator_walker
   // Advance each job, and send the packet marker once every expander has finished it
   always_comb begin
     logic [RUN_W-1:0] sum;
-    all_markers = issue_run;
     for (int k = 0; k < EXPANDERS; k++) begin
-      sum              = RUN_W'(walk_bank[k]) + granted[k];
+      sum = RUN_W'(walk_bank[k]) + granted[k];
       next_bank_nxt[k] = sum[LIST_BANK_W-1:0];
-      next_row_nxt[k]  = sum[LIST_BANK_W] ? walk_row[k] + 1'b1 : walk_row[k];
-      left_nxt[k]      = walk_left[k] - LIST_COUNT_W'(granted[k]);
+      next_row_nxt[k] = sum[LIST_BANK_W] ? walk_row[k] + 1'b1 : walk_row[k];
+      left_nxt[k] = walk_left[k] - LIST_COUNT_W'(granted[k]);
 
       // Finish a job whose last run meets no blocked bank, without waiting for the count
       job_done[k] = job_valid[k] && (walk_left[k] == '0
           || (issue_run && walk_left[k] <= LIST_COUNT_W'(LIST_BANKS) && run_clear[k]));
-      if (!(job_done[k] && job_head[k].marker)) begin
-        all_markers = 1'b0;
-      end
+      marker_done[k] = job_done[k] && job_head[k].marker;
     end
+    all_markers = issue_run && marker_done == '1;
     for (int k = 0; k < EXPANDERS; k++) begin
       job_pop[k]     = issue_run && job_done[k] && (!job_head[k].marker || all_markers);
       started_nxt[k] = job_valid[k] && issue_run ? !job_pop[k] : started_r[k];
@@ -442,13 +332,13 @@ module thr_correlator_walker
   int jobs_r[EXPANDERS];
   logic [LIST_BANKS-1:0] granted_banks;
 
-  // Count lookups not yet walked, apart from the job queues
+  // Count the jobs not yet walked apart from the job queues
   always_ff @(posedge i_clk) begin
     for (int k = 0; k < EXPANDERS; k++) begin
       if (!i_rst_n) begin
         jobs_r[k] <= 0;
       end else begin
-        jobs_r[k] <= jobs_r[k] + int'(lookup[k]) - int'(job_pop[k] && job_valid[k]);
+        jobs_r[k] <= jobs_r[k] + int'(job_push[k]) - int'(job_pop[k] && job_valid[k]);
       end
     end
   end
@@ -464,24 +354,27 @@ module thr_correlator_walker
   for (genvar k = 0; k < EXPANDERS; k++) begin : g_checks
     a_job_no_loss :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        jobs_r[k] == int'(e1_valid_r[k]) + int'(job_count[k]));
+        jobs_r[k] == int'(job_count[k]));
     a_grant_in_run :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         (grant[k] & ~request[k]) == '0 && 32'(granted[k]) <= 32'(walk_left[k]));
+    a_run_in_banks :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        32'(granted[k]) <= LIST_BANKS && 32'(granted[k]) == $countones(grant[k]));
     a_done_exact :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         job_valid[k] |-> job_done[k] == (left_nxt[k] == '0));
     a_started_valid :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         started_r[k] |-> job_valid[k]);
-    a_e1_not_held :
+    a_job_room :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        e1_valid_r[k] |-> job_ready[k]);
+        job_push[k] |-> job_ready[k]);
     if (k < SHORT_EXPANDERS) begin : g_short_only
       a_short_events :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
-          queue_valid[k] && queue_head[k].valid
-          |-> 32'(queue_head[k].event_data.string_id) >= SHORT_ID_BASE);
+          job_push[k] && i_event[k].valid
+          |-> 32'(i_event[k].event_data.string_id) >= SHORT_ID_BASE);
     end
   end
 

@@ -257,6 +257,21 @@ module thr_matcher
   assign o_table_ack   = hash_ack || bloom_ack || short_ack;
   assign o_table_rdata = hash_rdata | bloom_rdata | short_rdata;
 
+  // Add the valid bits in pairs, a level at a time, so the count is a balanced tree
+  function automatic logic [SHORT_EVENT_COUNT_W-1:0] count_events(
+      input logic [SHORT_EVENTS_PER_BEAT-1:0] valid);
+    logic [SHORT_EVENTS_PER_BEAT-1:0][SHORT_EVENT_COUNT_W-1:0] partial;
+    for (int i = 0; i < SHORT_EVENTS_PER_BEAT; i++) begin
+      partial[i] = SHORT_EVENT_COUNT_W'(valid[i]);
+    end
+    for (int span = 1; span < SHORT_EVENTS_PER_BEAT; span = 2 * span) begin
+      for (int i = 0; i + span < SHORT_EVENTS_PER_BEAT; i += 2 * span) begin
+        partial[i] = partial[i] + partial[i+span];
+      end
+    end
+    return partial[0];
+  endfunction
+
   // Count candidates and short events as they leave
   cand_count_t                           cand_count_nxt;
   cand_count_t                           cand_count_r;
@@ -276,9 +291,7 @@ module thr_matcher
     end
     short_count_nxt = '0;
     if (o_short_valid && i_short_ready) begin
-      for (int event_slot = 0; event_slot < SHORT_EVENTS_PER_BEAT; event_slot++) begin
-        short_count_nxt = short_count_nxt + SHORT_EVENT_COUNT_W'(o_short.valid[event_slot]);
-      end
+      short_count_nxt = count_events(o_short.valid);
     end
   end
 

@@ -44,7 +44,7 @@ package thr_matcher_pkg;
   localparam int SHORT_W = $clog2(SHORT_ENTRIES);
 
   // Table command as the matcher registers it, cut to its widest entry
-  localparam int TABLE_CMD_DATA_W = 64;
+  localparam int TABLE_CMD_DATA_W = 96;
 
   // Rows or entries written from one registered copy of the table command
   localparam int SEED_COPY_ROWS = 32;

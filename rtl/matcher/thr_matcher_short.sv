@@ -30,6 +30,7 @@ module thr_matcher_short
     logic [1:0]                    len;
     logic [POS_W-1:0]              lo;
     logic [POS_W-1:0]              hi;
+    list_ref_t                     list;
   } short_entry_t;
 
   typedef struct packed {
@@ -39,7 +40,10 @@ module thr_matcher_short
     logic [SHORT_ENTRIES-1:0][POS_W-1:0] pos;
   } event_set_t;
 
+  // A power of two, so the queue pointers wrap by themselves
   localparam int EVENT_QUEUE = 8;
+  localparam int QUEUE_PTR_W = $clog2(EVENT_QUEUE);
+  localparam int QUEUE_COUNT_W = $clog2(EVENT_QUEUE + 1);
   localparam int SHORT_COPIES = SHORT_ENTRIES / SHORT_COPY_ENTRIES;
   localparam int COPY_ENTRY_W = $clog2(SHORT_COPY_ENTRIES);
 
@@ -49,49 +53,59 @@ module thr_matcher_short
   localparam int LEVELS = $clog2(BLOCKS);
   localparam int TALLY_W = TRANSFER_EVENTS + 1;
 
-  short_entry_t [                      1:0][SHORT_ENTRIES-1:0] entries_r;
-  logic         [        SHORT_ENTRIES-1:0][   BEAT_BYTES-1:0] found;
-  logic         [        SHORT_ENTRIES-1:0][   BEAT_BYTES-1:0] found_r;
-  logic                                                        stage_valid_r;
-  beat_meta_t                                                  meta_r;
+  short_entry_t [                 1:0][SHORT_ENTRIES-1:0] entries_r;
+  logic         [   SHORT_ENTRIES-1:0][   BEAT_BYTES-1:0] found;
+  logic         [   SHORT_ENTRIES-1:0][   BEAT_BYTES-1:0] found_r;
+  logic                                                   stage_valid_r;
+  beat_meta_t                                             meta_r;
 
-  logic         [        SHORT_ENTRIES-1:0]                    done_r;
-  logic         [        SHORT_ENTRIES-1:0]                    done_nxt;
-  logic         [        SHORT_ENTRIES-1:0]                    event_valid;
-  logic         [        SHORT_ENTRIES-1:0][        POS_W-1:0] event_pos;
-  event_set_t                                                  event_set;
-  logic                                                        queue_push;
-  logic                                                        queue_ready;
-  logic                                                        queue_valid;
-  event_set_t                                                  queue_head;
-  logic         [$clog2(EVENT_QUEUE+1)-1:0]                    queue_count;
-  logic                                                        load;
-  logic         [        SHORT_ENTRIES-1:0]                    unused_hi;
-  logic         [        SHORT_ENTRIES-1:0][        POS_W-1:0] stage_hi;
+  logic         [   SHORT_ENTRIES-1:0]                    done_r;
+  logic         [   SHORT_ENTRIES-1:0]                    done_nxt;
+  logic         [   SHORT_ENTRIES-1:0]                    event_valid;
+  logic         [   SHORT_ENTRIES-1:0][        POS_W-1:0] event_pos;
+  event_set_t                                             event_set;
+  logic                                                   queue_push;
+  logic                                                   queue_ready;
+  logic                                                   queue_valid;
+  event_set_t                                             queue_head;
+  event_set_t   [     EVENT_QUEUE-1:0]                    queue_r;
+  logic         [     QUEUE_PTR_W-1:0]                    head_ptr_r;
+  logic         [     QUEUE_PTR_W-1:0]                    write_ptr_r;
+  logic         [     QUEUE_PTR_W-1:0]                    newest_ptr;
+  logic         [     QUEUE_PTR_W-1:0]                    target_ptr;
+  logic         [   QUEUE_COUNT_W-1:0]                    queue_count_r;
+  logic         [   QUEUE_COUNT_W-1:0]                    queue_count_nxt;
+  logic                                                   newest_open_r;
+  logic                                                   fold;
+  logic                                                   load;
+  logic         [   SHORT_ENTRIES-1:0]                    unused_hi;
+  logic         [   SHORT_ENTRIES-1:0]                    unused_list;
+  logic         [   SHORT_ENTRIES-1:0][        POS_W-1:0] stage_hi;
 
-  logic         [        SHORT_ENTRIES-1:0]                    pending_r;
-  logic         [        SHORT_ENTRIES-1:0]                    pending_nxt;
-  logic         [        SHORT_ENTRIES-1:0][        POS_W-1:0] pos_r;
-  logic                                                        end_pending_r;
-  logic                                                        end_pending_nxt;
-  pkt_end_t                                                    pkt_end_r;
-  logic         [        SHORT_ENTRIES-1:0][              1:0] block_rank;
-  logic         [               BLOCKS-1:0][      TALLY_W-1:0] block_offset;
-  logic         [              TALLY_W-1:0]                    pending_total;
-  logic         [      TRANSFER_EVENTS-1:0][SHORT_ENTRIES-1:0] slot_select;
-  logic         [        SHORT_ENTRIES-1:0]                    sent;
-  logic                                                        fits;
-  short_beat_t                                                 out_beat;
-  logic                                                        out_valid;
-  logic                                                        out_ready;
-  logic                                                        transfer;
+  logic         [   SHORT_ENTRIES-1:0]                    pending_r;
+  logic         [   SHORT_ENTRIES-1:0]                    pending_nxt;
+  logic         [   SHORT_ENTRIES-1:0][        POS_W-1:0] pos_r;
+  list_ref_t    [   SHORT_ENTRIES-1:0]                    pool_list;
+  logic                                                   end_pending_r;
+  logic                                                   end_pending_nxt;
+  pkt_end_t                                               pkt_end_r;
+  logic         [   SHORT_ENTRIES-1:0][              1:0] block_rank;
+  logic         [          BLOCKS-1:0][      TALLY_W-1:0] block_offset;
+  logic         [         TALLY_W-1:0]                    pending_total;
+  logic         [ TRANSFER_EVENTS-1:0][SHORT_ENTRIES-1:0] slot_select;
+  logic         [   SHORT_ENTRIES-1:0]                    sent;
+  logic                                                   fits;
+  short_beat_t                                            out_beat;
+  logic                                                   out_valid;
+  logic                                                   out_ready;
+  logic                                                   transfer;
 
-  logic                                                        req_owned;
-  short_entry_t [                      1:0][ SHORT_COPIES-1:0] copy_entry;
-  short_entry_t                                                read_entry;
-  logic                                                        owned_r;
-  logic                                                        ack_r;
-  logic         [                     63:0]                    rdata_r;
+  logic                                                   req_owned;
+  short_entry_t [                 1:0][ SHORT_COPIES-1:0] copy_entry;
+  short_entry_t                                           read_entry;
+  logic                                                   owned_r;
+  logic                                                   ack_r;
+  logic         [TABLE_CMD_DATA_W-1:0]                    rdata_r;
 
   // Compare every entry at every end position from its lower bound on. Each
   // length is compared at fixed byte positions and then picked by the entry's
@@ -104,6 +118,7 @@ module thr_matcher_short
     assign entry = i_beat.meta.gen[0] ? entries_r[1][n] : entries_r[0][n];
     assign lo_offset = DIFF_W'(signed'({1'b0, entry.lo})) - DIFF_W'(i_beat.meta.base);
     assign unused_hi[n] = ^entry.hi;
+    assign unused_list[n] = ^entry.list;
     assign stage_hi[n] = meta_r.gen[0] ? entries_r[1][n].hi : entries_r[0][n].hi;
 
     for (genvar o = 0; o < BEAT_BYTES; o++) begin : g_offset
@@ -190,20 +205,61 @@ module thr_matcher_short
     event_set.pos                 = event_pos;
   end
 
-  thr_fifo #(
-      .DEPTH(EVENT_QUEUE),
-      .WIDTH($bits(event_set_t))
-  ) u_queue (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(queue_push),
-      .o_ready(queue_ready),
-      .i_data (event_set),
-      .o_valid(queue_valid),
-      .i_ready(load),
-      .o_data (queue_head),
-      .o_count(queue_count)
-  );
+  // Fold a beat into the newest entry when that entry holds earlier beats of the
+  // same packet and is not the head. An entry fires at most once a packet, so the
+  // sets are disjoint, and the pool can then load several beats in one cycle and
+  // catch up after an end marker has waited.
+  assign fold = queue_count_r >= QUEUE_COUNT_W'(2) && newest_open_r;
+  assign queue_ready = queue_count_r != QUEUE_COUNT_W'(EVENT_QUEUE) || fold;
+  assign queue_valid = queue_count_r != '0;
+  assign queue_head = queue_r[head_ptr_r];
+  assign newest_ptr = write_ptr_r - 1'b1;
+  assign target_ptr = fold ? newest_ptr : write_ptr_r;
+
+  always_comb begin
+    queue_count_nxt = queue_count_r;
+    if (queue_push && !fold && !load) begin
+      queue_count_nxt = queue_count_r + 1'b1;
+    end else if (load && !(queue_push && !fold)) begin
+      queue_count_nxt = queue_count_r - 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      head_ptr_r    <= '0;
+      write_ptr_r   <= '0;
+      queue_count_r <= '0;
+      newest_open_r <= 1'b0;
+    end else begin
+      queue_count_r <= queue_count_nxt;
+      if (load) begin
+        head_ptr_r <= head_ptr_r + 1'b1;
+      end
+      if (queue_push) begin
+        newest_open_r <= !meta_r.last;
+        if (!fold) begin
+          write_ptr_r <= write_ptr_r + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Write or fold the event set
+  always_ff @(posedge i_clk) begin
+    for (int e = 0; e < EVENT_QUEUE; e++) begin
+      if (queue_push && target_ptr == QUEUE_PTR_W'(e)) begin
+        queue_r[e].last    <= event_set.last;
+        queue_r[e].pkt_end <= event_set.pkt_end;
+        queue_r[e].valid   <= fold ? queue_r[e].valid | event_set.valid : event_set.valid;
+        for (int n = 0; n < SHORT_ENTRIES; n++) begin
+          if (event_set.valid[n]) begin
+            queue_r[e].pos[n] <= event_set.pos[n];
+          end
+        end
+      end
+    end
+  end
 
   // Count events as thermometer codes, in which bit i is set when more than i
   // events are pending. Adding two codes is then a small AND-OR, and the code
@@ -236,7 +292,7 @@ module thr_matcher_short
         count = count + 3'(pending_r[b*BLOCK+j]);
       end
       for (int i = 0; i < TALLY_W; i++) begin
-        sum[b][i] = count > 3'(i);
+        sum[b][i] = int'(count) > i;
       end
     end
 
@@ -254,7 +310,7 @@ module thr_matcher_short
     pending_total = sum[BLOCKS-1];
   end
 
-  // Give each of the first four ranks its slot
+  // Give each event ranked inside the transfer its slot
   always_comb begin
     logic [TALLY_W:0] at_least;
     for (int n = 0; n < SHORT_ENTRIES; n++) begin
@@ -274,6 +330,12 @@ module thr_matcher_short
     end
   end
 
+  // Take each rule list from the pool's bank. Table commands are refused while
+  // packets of that bank are in flight, so the entries cannot change under the pool.
+  for (genvar n = 0; n < SHORT_ENTRIES; n++) begin : g_pool_list
+    assign pool_list[n] = pkt_end_r.gen[0] ? entries_r[1][n].list : entries_r[0][n].list;
+  end
+
   // Gather the chosen events as wide OR reductions
   always_comb begin
     logic [SHORT_ENTRIES-1:0] column;
@@ -287,6 +349,12 @@ module thr_matcher_short
           column[n] = pos_r[n][i];
         end
         out_beat.events[k].end_pos[i] = |(slot_select[k] & column);
+      end
+      for (int i = 0; i < $bits(list_ref_t); i++) begin
+        for (int n = 0; n < SHORT_ENTRIES; n++) begin
+          column[n] = pool_list[n][i];
+        end
+        out_beat.events[k].list[i] = |(slot_select[k] & column);
       end
       for (int i = 0; i < SHORT_W; i++) begin
         for (int n = 0; n < SHORT_ENTRIES; n++) begin
@@ -367,7 +435,7 @@ module thr_matcher_short
 
   // Beat fields the comparator does not use
   logic unused_fields;
-  assign unused_fields = ^{i_beat.end_valid, meta_r, unused_hi, queue_count};
+  assign unused_fields = ^{i_beat.end_valid, meta_r, unused_hi, unused_list};
 
   // Serve the short-string table
   assign req_owned = i_table_req_valid && i_table_req.table_id == TABLE_SHORT;
@@ -402,7 +470,11 @@ module thr_matcher_short
               bytes: i_table_req.data[23:0],
               len: i_table_req.data[25:24],
               lo: i_table_req.data[32+:POS_W],
-              hi: i_table_req.data[48+:POS_W]
+              hi: i_table_req.data[48+:POS_W],
+              list: '{
+                  count: i_table_req.data[80+:LIST_COUNT_W],
+                  pointer: i_table_req.data[64+:RULE_LIST_W]
+              }
           };
         end
       end
@@ -445,7 +517,17 @@ module thr_matcher_short
       owned_r <= req_owned;
       ack_r <= owned_r;
       rdata_r <= {
-        2'b00, read_entry.hi, 2'b00, read_entry.lo, 6'b0, read_entry.len, read_entry.bytes
+        3'b000,
+        read_entry.list.count,
+        (16 - RULE_LIST_W)'(0),
+        read_entry.list.pointer,
+        2'b00,
+        read_entry.hi,
+        2'b00,
+        read_entry.lo,
+        6'b0,
+        read_entry.len,
+        read_entry.bytes
       };
     end
   end
@@ -456,6 +538,8 @@ module thr_matcher_short
   // verilog_format: off
 `ifndef SYNTHESIS
   logic open_r;
+  logic [SHORT_ENTRIES-1:0][PKT_NUM_W-1:0] event_pkt_r;
+  logic [SHORT_ENTRIES-1:0] other_packet;
 
   // Track a packet whose last beat has not reached the pool
   always_ff @(posedge i_clk) begin
@@ -466,8 +550,28 @@ module thr_matcher_short
     end
   end
 
+  // Note the packet of every event as it enters the pool
+  always_ff @(posedge i_clk) begin
+    for (int n = 0; n < SHORT_ENTRIES; n++) begin
+      if (load && queue_head.valid[n]) begin
+        event_pkt_r[n] <= queue_head.pkt_end.pkt_num;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int n = 0; n < SHORT_ENTRIES; n++) begin
+      other_packet[n] = sent[n] && event_pkt_r[n] != pkt_end_r.pkt_num;
+    end
+  end
+
   a_push_when_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) queue_push |-> queue_ready);
+
+  a_fold_disjoint :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    queue_push && fold |-> (queue_r[newest_ptr].valid & event_set.valid) == '0
+    && queue_r[newest_ptr].pkt_end.pkt_num == event_set.pkt_end.pkt_num);
 
   a_merge_disjoint :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -482,9 +586,17 @@ module thr_matcher_short
     out_valid |-> $countones(sent) == $countones(out_beat.valid)
     && $countones(sent) == ($countones(pending_r) < TRANSFER_EVENTS ? $countones(pending_r) : TRANSFER_EVENTS));
 
+  a_transfer_one_packet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    out_valid |-> other_packet == '0 && $countones(out_beat.valid) <= TRANSFER_EVENTS);
+
   a_end_after_events :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     out_valid && out_beat.is_end |-> end_pending_r && (pending_r & ~sent) == '0);
+
+  a_pool_bank_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    req_owned && i_table_req.write && out_valid |-> i_table_req.bank != pkt_end_r.gen[0]);
 
   a_short_index :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -113,6 +113,10 @@ module thr_verifier
     command.head.valid = i_table_req.data[0];
     command.head.length = i_table_req.data[7:1];
     command.head.string_id = i_table_req.data[16+:ID_FIELD_W];
+    command.head.list.pointer = i_table_req.data[32*SIG_LIST_WORD+:RULE_LIST_W];
+    command.head.list.count = i_table_req.data[32*SIG_LIST_WORD+16+:LIST_COUNT_W];
+    command.head.bounds.lo = i_table_req.data[32*SIG_BOUNDS_WORD+:POS_W];
+    command.head.bounds.hi = i_table_req.data[32*SIG_BOUNDS_WORD+16+:POS_W];
     command.bytes = i_table_req.data[32+:MAX_STRING*8];
     command.link.valid = i_table_req.data[31];
     command.link.next = i_table_req.data[BUCKET_W-1:0];

@@ -44,6 +44,7 @@ module thr_verifier_compare
   logic        [BUCKET_ENTRIES-1:0][COMPARE_GROUPS-1:0] group_equal;
   logic        [BUCKET_ENTRIES-1:0]                     window_equal;
   logic        [BUCKET_ENTRIES-1:0]                     bounds_ok;
+  logic        [BUCKET_ENTRIES-1:0]                     loads;
   position_t   [BUCKET_ENTRIES-1:0]                     end_pos;
   logic                                                 cmp_valid_r;
   logic        [        STEP_W-1:0]                     cmp_step_r;
@@ -53,6 +54,7 @@ module thr_verifier_compare
   logic        [BUCKET_ENTRIES-1:0][COMPARE_GROUPS-1:0] cmp_group_r;
   logic        [BUCKET_ENTRIES-1:0]                     cmp_window_r;
   logic        [BUCKET_ENTRIES-1:0]                     cmp_bounds_r;
+  logic        [BUCKET_ENTRIES-1:0]                     cmp_loads_r;
   position_t   [BUCKET_ENTRIES-1:0]                     cmp_end_r;
 
   // Match stage
@@ -132,6 +134,13 @@ module thr_verifier_compare
     end
   end
 
+  // Check each entry against the ranges of the class read
+  always_comb begin
+    for (int e = 0; e < BUCKET_ENTRIES; e++) begin
+      loads[e] = entry_loads(read_cand_r.bloom_class, i_heads[e].string_id, i_heads[e].length);
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       cmp_valid_r <= 1'b0;
@@ -149,15 +158,17 @@ module thr_verifier_compare
       cmp_group_r  <= group_equal;
       cmp_window_r <= window_equal;
       cmp_bounds_r <= bounds_ok;
+      cmp_loads_r  <= loads;
       cmp_end_r    <= end_pos;
     end
   end
 
-  // Confirm entries and drop reads past a bucket without the window
+  // Confirm entries and drop reads past a bucket without the window. An entry
+  // outside its class's ranges never confirms but still counts for the link.
   always_comb begin
     window_hit = 1'b0;
     for (int e = 0; e < BUCKET_ENTRIES; e++) begin
-      match[e] = cmp_heads_r[e].valid && (&cmp_group_r[e]) && cmp_bounds_r[e];
+      match[e] = cmp_heads_r[e].valid && cmp_loads_r[e] && (&cmp_group_r[e]) && cmp_bounds_r[e];
       window_hit |= cmp_heads_r[e].valid && cmp_window_r[e];
     end
   end
@@ -180,9 +191,11 @@ module thr_verifier_compare
     o_result      = '0;
     o_result.last = cmp_last_r;
     for (int e = 0; e < BUCKET_ENTRIES; e++) begin
-      o_result.valid[e]            = alive && match[e];
-      o_result.events[e].string_id = STRING_ID_W'(cmp_heads_r[e].string_id);
-      o_result.events[e].end_pos   = POS_W'(cmp_end_r[e]);
+      o_result.valid[e]                       = alive && match[e];
+      o_result.events[e].event_data.string_id = STRING_ID_W'(cmp_heads_r[e].string_id);
+      o_result.events[e].event_data.end_pos   = POS_W'(cmp_end_r[e]);
+      o_result.events[e].event_data.list      = cmp_heads_r[e].list;
+      o_result.events[e].bounds               = cmp_heads_r[e].bounds;
     end
   end
 
@@ -198,6 +211,26 @@ module thr_verifier_compare
 `ifndef SYNTHESIS
   logic [STEP_W-1:0] step_seen_r;
   logic              last_seen_r;
+  logic [       1:0] cmp_class_r;
+  logic [BUCKET_ENTRIES-1:0] in_class;
+
+  // Follow the class of the read to the match stage
+  always_ff @(posedge i_clk) begin
+    if (read_valid_r) begin
+      cmp_class_r <= read_cand_r.bloom_class;
+    end
+  end
+
+  // Recheck every event against its class's ranges
+  always_comb begin
+    for (int e = 0; e < BUCKET_ENTRIES; e++) begin
+      in_class[e] = 32'(o_result.events[e].event_data.string_id) / CLASS_STRINGS
+                    == 32'(cmp_class_r)
+                 && 32'(cmp_heads_r[e].length) >= (4 << cmp_class_r)
+                 && 32'(cmp_heads_r[e].length)
+                    <= (cmp_class_r == 2'd2 ? 64 : (8 << cmp_class_r) - 1);
+    end
+  end
 
   // Track the previous record for the chain checks
   always_ff @(posedge i_clk) begin
@@ -217,6 +250,10 @@ module thr_verifier_compare
   a_chain_steps :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     cmp_valid_r && !last_seen_r |-> cmp_step_r == step_seen_r + 1'b1);
+
+  a_event_in_class :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_result_valid |-> (o_result.valid & ~in_class) == '0);
 
   a_chain_ends :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

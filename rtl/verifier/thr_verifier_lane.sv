@@ -327,10 +327,14 @@ module thr_verifier_lane
       if (table_kind_r == KIND_SIG) begin
         for (int slot = 0; slot < BUCKET_ENTRIES; slot++) begin
           if (table_slot_r == SLOT_W'(slot)) begin
-            o_table_rdata[0]                = heads[slot].valid;
-            o_table_rdata[7:1]              = heads[slot].length;
-            o_table_rdata[16+:ID_FIELD_W]   = heads[slot].string_id;
-            o_table_rdata[32+:MAX_STRING*8] = bytes[slot];
+            o_table_rdata[0]                                 = heads[slot].valid;
+            o_table_rdata[7:1]                               = heads[slot].length;
+            o_table_rdata[16+:ID_FIELD_W]                    = heads[slot].string_id;
+            o_table_rdata[32+:MAX_STRING*8]                  = bytes[slot];
+            o_table_rdata[32*SIG_LIST_WORD+:RULE_LIST_W]     = heads[slot].list.pointer;
+            o_table_rdata[32*SIG_LIST_WORD+16+:LIST_COUNT_W] = heads[slot].list.count;
+            o_table_rdata[32*SIG_BOUNDS_WORD+:POS_W]         = heads[slot].bounds.lo;
+            o_table_rdata[32*SIG_BOUNDS_WORD+16+:POS_W]      = heads[slot].bounds.hi;
           end
         end
       end else begin

@@ -110,6 +110,19 @@ module thr_verifier_merge
 
   // verilog_format: off
 `ifndef SYNTHESIS
+  logic [VERIFIED_EVENTS_PER_BEAT-1:0] bloom_id;
+
+  // Mark events that name a Bloom-class string
+  always_comb begin
+    for (int slot = 0; slot < VERIFIED_EVENTS_PER_BEAT; slot++) begin
+      bloom_id[slot] = 32'(beat.events[slot].event_data.string_id) < SHORT_ID_BASE;
+    end
+  end
+
+  a_event_bloom_id :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    fire |-> (beat.valid & ~bloom_id) == '0);
+
   a_order_lanes :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_order_valid |-> i_order.is_end == (i_order.lanes == '0));

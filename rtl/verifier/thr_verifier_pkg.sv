@@ -16,8 +16,13 @@ package thr_verifier_pkg;
 
   // Signature entry head
   localparam int ID_FIELD_W = STRING_ID_W;
-  localparam int ENTRY_HEAD_W = 1 + STRING_LEN_W + ID_FIELD_W;
+  localparam int ENTRY_HEAD_W = 1 + STRING_LEN_W + ID_FIELD_W + RULE_LIST_W + LIST_COUNT_W
+      + 2 * POS_W;
   localparam int COMPARE_GROUPS = MAX_STRING / 8;
+
+  // Table words of a signature entry's rule list and bounds
+  localparam int SIG_LIST_WORD = 17;
+  localparam int SIG_BOUNDS_WORD = 18;
 
   // Widest signature-store RAM behind one registered copy of its access
   localparam int SLICE_W = 256;
@@ -45,6 +50,14 @@ package thr_verifier_pkg;
     return (bloom_class == 0) ? 7 : ((bloom_class == 1) ? 15 : MAX_STRING);
   endfunction
 
+  function automatic int shortest_string(int bloom_class);
+    return window_bytes(bloom_class);
+  endfunction
+
+  function automatic int longest_string(int bloom_class);
+    return (bloom_class == BLOOM_CLASSES - 1) ? MAX_STRING : 2 * window_bytes(bloom_class) - 1;
+  endfunction
+
   function automatic int entry_width(int bloom_class);
     return ENTRY_HEAD_W + 8 * kept_bytes(bloom_class);
   endfunction
@@ -54,10 +67,27 @@ package thr_verifier_pkg;
 
   // Head of a signature entry
   typedef struct packed {
+    window_t                 bounds;
+    list_ref_t               list;
     logic [ID_FIELD_W-1:0]   string_id;
     logic [STRING_LEN_W-1:0] length;
     logic                    valid;
   } entry_head_t;
+
+  // Load only entries inside their class's ID and length ranges
+  function automatic logic entry_loads(logic [1:0] bloom_class, logic [ID_FIELD_W-1:0] string_id,
+                                       logic [STRING_LEN_W-1:0] length);
+    logic loads;
+    loads = 1'b0;
+    for (int c = 0; c < BLOOM_CLASSES; c++) begin
+      if (bloom_class == 2'(c)) begin
+        loads = 32'(string_id) >= 32'(c * CLASS_STRINGS)
+             && 32'(string_id) < 32'((c + 1) * CLASS_STRINGS)
+             && 32'(length) >= 32'(shortest_string(c)) && 32'(length) <= 32'(longest_string(c));
+      end
+    end
+    return loads;
+  endfunction
 
   // Bucket link
   typedef struct packed {
@@ -98,9 +128,9 @@ package thr_verifier_pkg;
 
   // Events of one bucket read
   typedef struct packed {
-    logic                               last;
-    logic [BUCKET_ENTRIES-1:0]          valid;
-    string_event_t [BUCKET_ENTRIES-1:0] events;
+    logic                                  last;
+    logic [BUCKET_ENTRIES-1:0]             valid;
+    confirmed_event_t [BUCKET_ENTRIES-1:0] events;
   } lane_result_t;
 
   // Dispatched beat awaiting its results

@@ -70,9 +70,14 @@ module thr_verifier_store
       logic [WIDTH-1:0] wdata;
       logic [WIDTH-1:0] rdata;
 
-      assign write = table_write && i_table.bloom_class == 2'(c) && i_table.slot == SLOT_W'(s);
+      assign write  = table_write && i_table.bloom_class == 2'(c) && i_table.slot == SLOT_W'(s);
       assign enable = write || (read && access_class == 2'(c));
-      assign wdata = {i_table.head, i_table.bytes[8*KEPT-1:0]};
+
+      // Keep the rule list and bounds in the head, at the top of the entry. By
+      // the wrapper's tiling that is never more macro area than a RAM of their
+      // own for each slot and less for class 1, and one RAM for all five slots
+      // of a class would need a read-modify-write for every table write.
+      assign wdata  = {i_table.head, i_table.bytes[8*KEPT-1:0]};
 
       // Each slice has its own copy of the access, so that no register drives
       // the address pins of more than one slice's macros.
@@ -104,13 +109,9 @@ module thr_verifier_store
           end
         end
 
-        // Keep the narrow head slices of class 2 on macros as well. In the
-        // small build they are 128 x 18 bits, below the macro threshold, and
-        // ten of them would take about 23,000 flops.
         thr_ram_1p #(
             .DEPTH(DEPTH),
-            .WIDTH(BITS),
-            .MACRO(1'b1)
+            .WIDTH(BITS)
         ) u_ram (
             .i_clk  (i_clk),
             .i_en   (enable_r),

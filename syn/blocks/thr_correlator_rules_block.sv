@@ -12,6 +12,7 @@ module thr_correlator_rules_block
 
     input  logic   [LIST_BANKS-1:0] i_push,
     input  entry_t [LIST_BANKS-1:0] i_entry,
+    input  logic                    i_marker,
     output logic                    o_room,
 
     output logic  [GROUP_BANKS-1:0] o_fire_valid,
@@ -53,6 +54,7 @@ module thr_correlator_rules_block
       .i_rst_n     (i_rst_n),
       .i_push      (i_push),
       .i_entry     (i_entry),
+      .i_marker    (i_marker),
       .o_room      (o_room),
       .o_fire_valid(o_fire_valid),
       .i_fire_ready(i_fire_ready),
