@@ -97,8 +97,8 @@ First review
      - Every string has one lower bound, and only its first occurrence at or after it is
        walked.
      - Correlator testbench (``make test-correlator``) and top-level
-       ``perf_full_tables`` and ``perf_short_bytes``. The all-one-byte table is below
-       line rate in the large build and listed as a known issue.
+       ``perf_full_tables`` and ``perf_short_bytes``, which runs the all-one-byte table
+       at 1.000 beats per cycle in both builds (``make test-top``, seed 1).
    * - 12. 4,096 rules of four strings need more rule-list words than the first table
        layout had.
      - Capacity
@@ -134,7 +134,7 @@ Second review
      - Throughput
      - The walker must cover the shortest packets, so it takes several short-string
        rule-list words per cycle with banking to match.
-     - The correlator testbench (``make test-correlator``) takes 7.50 cycles per
+     - The correlator testbench (``make test-correlator``) takes 7.03 cycles per
        256-byte packet of eight beats with full tables in the large build. Top-level
        ``perf_full_tables`` (``make test-top``, seed 1) runs 256-byte frames at 1.000
        beats per cycle in both builds.
@@ -233,9 +233,11 @@ Rule correlator review
 ----------------------
 
 The walker was widened so that a short table of one-byte strings runs at line rate. It
-now has eight expanders, 16 rule-list banks and 32 rule-table and scoreboard banks in
+was given eight expanders, 16 rule-list banks and 32 rule-table and scoreboard banks in
 four column groups, with a registered issue stage and registered copies of every table
-write. This change was reviewed in the same way. Findings are numbered C1 to C4.
+write. This change was reviewed in the same way. Findings are numbered C1 to C4. The
+current sizes are those of R9 in Correlator sizing review below, 16 (eight) expanders
+on 32 (16) rule-list banks.
 
 .. list-table::
    :header-rows: 1
@@ -257,7 +259,7 @@ write. This change was reviewed in the same way. Findings are numbered C1 to C4.
    * - C2. Short table of 64 one-byte strings and 512-byte frames, 3.4 short events a
        cycle. Four short expanders took at most 3.1 a cycle.
      - Throughput
-     - Short events go to any of the eight expanders, and Bloom-class events to the
+     - Short events go to any of the 16 (eight) expanders, and Bloom-class events to the
        Bloom expanders left free.
      - Correlator testbench, one-byte short table at 512 bytes.
    * - C3. 4,096 one-slot rules spread over the 64 one-byte strings, 16 words a list.
@@ -381,6 +383,8 @@ are numbered R1 to R7.
      - Every figure of a release is measured on that release's RTL.
      - Not yet met. The README's Synthesis section holds the large classifier from an
        earlier run, and its Known issues list the runs made with an earlier testbench.
+       ``make coverage``, ``make soak`` and ``make gate`` have not been run on this
+       release's RTL.
    * - R6. A layout run longer than three hours is ended.
      - Runs lost
      - Units are laid out whole where their cells fit about three hours, and the large
@@ -414,29 +418,35 @@ numbered S1 to S3, E1, E2 and T1.
        transfer it needs 7.05 transfers for six beats, and ingress runs at about 0.85
        beats per cycle.
      - Throughput
-     - None in this change. Full tables with short strings of mixed lengths fit four
-       events a transfer. The one-byte table needs five or six a transfer and a faster
-       rule-list walk (S2), and stays a known issue.
-     - Top-level ``perf_short_bytes``, a listed known failure, and ``perf_full_tables``.
+     - Fixed by R9 in Correlator sizing review. The large build carries eight short
+       events a transfer, and the small build keeps four.
+     - Top-level ``perf_short_bytes``, 1.000 beats per cycle at every frame length in
+       both builds (``make test-top``, seed 1), and ``perf_full_tables``.
    * - S2. The S1 traffic needs 7.8 rule-list words a cycle. Eight expanders on 16
        rule-list banks at random list pointers reach about 6.5.
      - Throughput
-     - None in this change, listed with S1.
-     - Correlator testbench, one-byte short table (cycles per packet).
+     - Fixed by R9 in Correlator sizing review, with eight short and eight Bloom
+       expanders on 32 rule-list banks in the large build.
+     - Correlator testbench, one-byte short table (cycles per packet) and the same
+       table in full transfers, 9.80 rule-list words per cycle sustained at 512-byte
+       frames in the large build (``make test-correlator``).
    * - S3. Four events of one entry group in one transfer would need four writes into
        one lane queue of the correlator if the queues were indexed by group.
      - Lost events
-     - None needed. The correlator's short queue writes the events of a transfer into
-       consecutive lane queues from a rotating pointer and takes a transfer only when
-       every lane queue has room.
+     - None needed. The correlator's short queue stages each transfer and writes its
+       events into consecutive lane queues from a rotating pointer only when every lane
+       queue has room.
      - Matcher testbench and top-level ``perf_short_bytes``.
    * - E1. Every offset starts its own prefix group in each class, with four or five
        nested strings each. About 2,650 distinct strings are confirmed in a 256-byte
        frame, and their rule lists need 4,640 words, about 72 cycles per beat at eight
        words a cycle.
      - Throughput, below 4% of line rate
-     - None in this change. It needs a wider rule-list walk, and it is listed.
-     - Top-level ``review_all_hits_distinct``.
+     - None beyond the rule-list walk of R9, which is not wide enough for this case. It
+       stays a listed known failure.
+     - Top-level ``review_all_hits_distinct`` (``make test-top``, seed 1): 0.82%, 2.50%
+       and 3.39% of line rate on 256, 128 and 1,500-byte frames in the large build, and
+       4.59%, 2.81% and 4.47% in the small one, which misses at 128 bytes.
    * - E2. Repeated 'a' bytes and a class-1 string of eight 'a' with LO 0, named by one
        slot with window [8, 100]. Four lanes confirm it in one cycle with ends 7 to 10.
        The event is e = 7, so no rule fires, but an end of 8 passed on would fire it.
@@ -459,7 +469,7 @@ numbered S1 to S3, E1, E2 and T1.
        44 to 127 keep the stamp, bits and tail it read. The matcher also drops the
        vector candidates of any packet without payload bytes.
      - Top-level ``review_pure_acks_after_swap`` (``make test-top``, seed 1, 1.000 beats
-       per cycle, 42 and 46 cycles, FINs without payload checked) and ``review_fin_after_swap``, matcher
+       per cycle, 41 and 45 cycles, FINs without payload checked) and ``review_fin_after_swap``, matcher
        testbench ``empty segments after a swap`` and flow testbench
        ``test_empty_after_swap``.
 
@@ -490,7 +500,7 @@ numbered L1 to L6 (layout), K1 and K2 (control) and T2 (timing).
        path when the queue is empty, so the latency is unchanged. ``make pnr`` runs
        ``syn/macro_inputs.py`` after synthesis and stops a run in which a macro input
        hangs on an input port.
-     - The macro input check of ``make pnr``, top-level ``latency_64`` (44 and 48
+     - The macro input check of ``make pnr``, top-level ``latency_64`` (43 and 47
        cycles in ``make test-top``, seed 1), the egress proof ``egress-order_ram`` and the egress and parser
        testbenches.
    * - L2. The flow manager laid out alone. Its tail and context arrays take their write
@@ -528,10 +538,12 @@ numbered L1 to L6 (layout), K1 and K2 (control) and T2 (timing).
    * - L6. The whole rule correlator. Its short-event input (``i_short`` and
        ``i_short_valid``) reaches 208 RAM input pins in the small build.
      - Unit cannot be laid out
-     - None yet. The correlator is represented by its rule group
-       (``correlator_rules_block``), whose macro inputs are clean.
-     - Not covered. The macro input check of ``make pnr`` stops a run of the whole
-       unit.
+     - The correlator stages each short-event transfer in flops before it writes the
+       events into its lane queues. The layout runs represent the correlator by its
+       rule group (``correlator_rules_block``).
+     - ``syn/macro_inputs.py`` on the correlator netlists of ``make synth`` finds no
+       RAM input pin fed from a port in either build. No layout run of the whole
+       correlator is reported.
    * - K1. A ``CTRL`` write that changes ``INSPECT_EN``, with a packet whose first beat
        is accepted in the cycle of the write response. The new value applied to that
        packet, which the specification gives the old value, as for a table swap.
@@ -691,7 +703,7 @@ A code review of the rule correlator found two sizing faults, R8 and R9. The fix
 each string's bounds and rule list with its events, from the signature entry or the
 short entry, removes the string table, and sizes the short-event transfer and the
 rule-list walk for each build. The changed specification was reviewed before its RTL was
-written, and the findings are C1 to C7.
+written, and the findings are G1 to G7.
 
 .. list-table::
    :header-rows: 1
@@ -710,61 +722,84 @@ written, and the findings are C1 to C7.
        entry its rule list (W2), and every event carries them from the lane or the
        short comparator. The string table is gone, and every correlator table is held
        once per bank.
-     - ``make synth`` macro counts in the README, verifier and correlator testbenches,
-       top-level ``table_access`` and ``review_carried_bounds``.
+     - ``make synth`` of the correlator for the macro counts (README, section
+       Synthesis). The verifier testbench compares every event on its ID, end,
+       pointer, count, ``LO`` and ``HI``, the correlator testbench sends bounds that
+       differ between the banks across swaps, and top-level ``review_carried_bounds``,
+       ``table_access``, ``register_header`` and ``generation`` check the fields of
+       both banks.
    * - R9. The large build takes twice the bytes of the small one a beat, but both had
        four short events a transfer and eight expanders on 16 rule-list banks, so a
        one-byte short table held the large build at 0.734 and 0.918 beats per cycle.
      - Throughput
      - Eight short events a transfer and eight short and eight Bloom expanders on 32
        rule-list banks in the large build. The small build keeps four, four and four on
-       16 banks. Demand and capacity are in the interface specification, section
-       Performance.
-     - Top-level ``perf_short_bytes`` in both builds, matcher and correlator
-       testbenches.
-   * - C1. Small build, a signature entry written with string ID 1,029. With the string
+       16 banks. The matcher's short queue lets a beat's events join the newest queued
+       transfer of their packet, and the rule group tags lane entries by packet, so
+       each scoreboard bank moves to the next packet on its own. Demand and capacity are
+       in the interface specification, section Performance.
+     - Top-level ``perf_short_bytes``, 1.000 beats per cycle at every frame length in
+       both builds (``make test-top``, seed 1). The matcher testbench's one-byte short
+       table, 1.000 at 128 to 512-byte frames in both builds, and the correlator
+       testbench's one-byte short table, also in full transfers. With the random table
+       of seed 5 the correlator testbench ran at the limit of its busiest scoreboard
+       bank, 4.06 cycles per packet at 128-byte frames of four beats, so the rate at
+       128 bytes depends on how a table spreads its rule IDs over the banks
+       (Verification, section Known gaps).
+   * - G1. Small build, a signature entry written with string ID 1,029. With the string
        table gone, no width was defined for the ID, so it could read back as 5 and load
        as string 5, or as 1,029 and load nothing.
      - Specification gap
      - The ID is stored with the string ID width of the build (12 or 10 bits).
-     - Top-level ``table_access``, verifier testbench.
-   * - C2. A class-0 bucket whose only valid entry holds ID 3,100 links to a bucket that
+     - Top-level ``table_access``, and the verifier testbench, which writes random words
+       into signature entries of every class in both banks and reads them back.
+   * - G2. A class-0 bucket whose only valid entry holds ID 3,100 links to a bucket that
        holds string 50. If an entry that loads nothing were treated as invalid, the
        lane would stop at the first bucket and miss string 50.
      - Missed alert
      - An entry that loads nothing still counts as valid for the link rule, and never
        confirms.
-     - Verifier testbench, entries outside their class's ranges.
-   * - C3. A class-1 entry holding ID 100 (a class-0 ID) with length 9 would be
+     - Verifier testbench, entries outside their class's ranges in chain head buckets
+       with the strings behind them still found (cover point
+       ``c_link_past_entries_outside_class``).
+   * - G3. A class-1 entry holding ID 100 (a class-0 ID) with length 9 would be
        confirmed by the lane with its own bounds and list, although string 100 cannot
        be a class-1 string.
      - Specification gap
      - An entry loads its string only when the ID and the length both lie in its
        class's ranges. The duplicate rule covers one store and bank.
-     - Verifier testbench, model self-test.
-   * - C4. A list with pointer 2,040 and count 16 in the small build. Whether words 0
+     - Verifier testbench, entries outside their class's ranges (cover point
+       ``c_entry_outside_class_equal``), top-level ``register_header`` and
+       ``generation`` (a class-1 entry with a short ID, whose rule never fires), model
+       self-test.
+   * - G4. A list with pointer 2,040 and count 16 in the small build. Whether words 0
        to 7 follow word 2,047 was not stated, and a rule named only there fires under
        one reading.
      - Specification gap
      - Word *i* of a list is at (pointer + *i*) modulo the rule-list size, and a count
        of 0 is an empty list.
-     - Correlator testbench, model self-test.
-   * - C5. The demand recomputed from the stated tables is 4.45 short events, 7.9 words
+     - Correlator testbench (a list that wraps and lists of count 0), model and
+       table-builder self-tests.
+   * - G5. The demand recomputed from the stated tables is 4.45 short events, 7.9 words
        and 14.6 updates a cycle (large) and 0.56, 0.99 and 1.82 (small), with 1.78 words
        a list. The plan had 4.5, 7.8 and 1.75, and 0.5 in the small build, which 128-byte
        frames already exceed.
      - Budget
      - The Performance table gives the recomputed figures.
-     - Correlator testbench, sustained words and updates a cycle.
-   * - C6. The plan left the capacity to be measured and the large scoreboard at 32 or
+     - Correlator testbench, one-byte short table in full transfers: 9.80 rule-list
+       words and 16.11 scoreboard updates per cycle sustained at 512-byte frames in the
+       large build (``make test-correlator``).
+   * - G6. The plan left the capacity to be measured and the large scoreboard at 32 or
        64 banks, so a test written from the specification had nothing to check.
      - Specification gap
      - The specification gives the structural capacity and the bank counts, and the
        README gives the sustained rate from the correlator testbench.
-     - Correlator testbench.
-   * - C7. The combinational port path lists name ``o_table_req[601:600]`` and 139 bits
+     - Correlator testbench, which prints the sustained rate and its capacity figures
+       without checking them.
+   * - G7. The combinational port path lists name ``o_table_req[601:600]`` and 139 bits
        of the correlator's ``o_table_rdata``, which fit the netlists before the
        19-word table bus.
      - Stale figure
-     - The lists are taken again from this release's netlists.
-     - ``syn/macro_inputs.py --ports`` on the netlists of ``make synth``.
+     - Open. The lists must be taken again from the netlists of the flow's synthesis of
+       this release. Until then the interface specification says which lists are stale.
+     - None yet. ``make pnr`` writes the list of each unit it runs.

@@ -1299,10 +1299,10 @@ The table gives the cycle in which a 64-byte TCP frame with a cache hit and no
 candidate crosses each unit boundary in the large build, counted from its first ingress
 beat as cycle 0. In the small build the frame takes four beats, so the header record
 and the last egress beat each come two cycles later. The top-level test ``latency_64``
-measures only the total, 44 cycles in the large build and 48 in the small one. The
+measures only the total, 43 cycles in the large build and 47 in the small one. The
 cycles in between are the design's split of that total among the units, and no test
 measures them, except that the correlator testbench checks that the verdict follows
-the end marker of the confirmed events within 14 cycles.
+the end marker of the confirmed events within 13 cycles.
 
 .. list-table::
    :header-rows: 1
@@ -1341,10 +1341,10 @@ the end marker of the confirmed events within 14 cycles.
      - 27
      - Candidate queue and verifier lanes
    * - Verdict into the verdict FIFO
-     - 41
+     - 40
      - Rule correlator
    * - First egress beat, last egress beat
-     - 43, 44
+     - 42, 43
      - Packet buffer and egress
 
 The descriptor path sets the pace, and the payload waits for it in the payload queue.
@@ -1366,6 +1366,10 @@ The figures come from the netlist of the stock flow's synthesis (``1_2_yosys.v``
 writes the same list to ``port_paths.txt`` in each run folder. The flow adds a buffer at
 every port during placement, so after layout at least that buffer lies between every
 port and its flop.
+
+The lists of the verifier, the rule correlator and the control unit were taken before
+the table bus grew to 19 data words and the string table was removed, and they have not
+been taken again, so their table bus bits and counts are those of that earlier netlist.
 
 The classifier and the matcher have no list. The flow's synthesis stops on both before
 mapping, because Yosys infers arrays of flops in them as memories above the flow's

@@ -23,10 +23,13 @@ Testbenches
      - FIFO, skid buffer and RAM wrappers against behavioural and macro models
    * - ``make test-model``
      - ``dv/model/thr_model_test.cpp``
-     - Directed cases of the model itself, worked from the specification
+     - Directed cases of the model itself, worked from the specification, among them
+       rule lists that wrap or are empty, bounds of 16,383, IDs outside the Bloom
+       classes, the class-range rule and duplicate IDs
    * - ``make test-tables``
      - ``dv/tables/``
-     - Table builder: bucket chains, displacement tables, rule-list words of the worst spread
+     - Table builder: bucket chains, displacement tables, rule-list words of the worst
+       spread, the bounds and rule lists in signature and short entries
    * - ``make test-tshark``
      - ``dv/tshark/``
      - Parser fields of the model against tshark on every pcap in ``dv/tests/cases/``
@@ -42,13 +45,17 @@ Testbenches
        and the hit and miss throughput
    * - ``make test-matcher``
      - ``dv/matcher/``
-     - Candidates, short events and carried tails, swaps, false-positive rate
+     - Candidates, short events with their rule lists, carried tails, swaps,
+       false-positive rate, the rate with a one-byte short table
    * - ``make test-verifier``
      - ``dv/verifier/``
-     - Confirmed events for groups, nested strings and chains, the queue order check
+     - Confirmed events with their rule lists and bounds for groups, nested strings and
+       chains, entries outside their class's ranges, the queue order check
    * - ``make test-correlator``
      - ``dv/correlator/``
-     - Verdicts and match records against the model, full tables, cycles per packet
+     - Verdicts and match records against the model, bounds and rule lists carried by
+       the events, full tables, cycles per packet, rule-list words and scoreboard
+       updates per cycle
    * - ``make test-egress``
      - ``dv/egress/``
      - Packet buffer order, limits and verdict join, registers, counters and ``CTRL``
@@ -141,12 +148,15 @@ it stays visible in the figures.
 Results
 ^^^^^^^
 
-``make coverage`` ran to its end on this release's RTL, every unit testbench and the
-top-level tests of both builds at seed 1, in about 2 hours 40 minutes on a shared 8-core
-machine. Every top-level test passed or failed as listed in the known failures. The
-tshark field check failed in that run because tshark was not installed on the machine,
-and it writes no coverage data. The top-level testbench then had no stream and drain
-checks yet. The merged figures were these.
+``make coverage`` has not been run on this release's RTL, in which the events carry
+their strings' bounds and rule lists (Design review, section Correlator sizing review).
+The figures below are of the last run that reached its end, on the RTL before that
+change. It ran every unit testbench and the top-level tests of both builds at seed 1, in
+about 2 hours 40 minutes on a shared 8-core machine. Every top-level test passed or
+failed as listed in the known failures. The tshark field check failed in that run
+because tshark was not installed on the machine, and it writes no coverage data. The
+top-level testbench then had no stream and drain checks yet. The merged figures were
+these.
 
 .. list-table::
    :header-rows: 1
@@ -189,11 +199,17 @@ All 48 cover points were hit. The three misses were code that no simulation can
 execute. Two exclusions had kept the line numbers of earlier RTL, the default arm of
 the control state machine and the guard of the parser's header window bytes, and the
 matcher's ``ranked_bit`` is a constant function. The exclusions now name the right
-lines and the function. With them, CI's coverage check of the unit tests found every
-one of its 1,382 lines and 2,624 branches hit, and all 48 cover points. The top-level
-part has not been run since that change.
+lines and the function. With them, CI's coverage check of the unit tests on that RTL
+found every one of its 1,382 lines and 2,624 branches hit, and all 48 cover points. The
+top-level part has not been run since that change.
 ``thr_top`` holds only instances and assignments and has no points, so the report names
 it and leaves it out.
+
+The bind files of this release declare 58 cover points. The ten added with the carried
+bounds and rule lists (two in ``thr_verifier_compare``, three in ``thr_matcher`` and
+five in ``thr_correlator``) have no hit recorded in any coverage run yet, and the line
+and branch figures above do not include the new and changed lines of the matcher,
+verifier and correlator.
 
 Cover points
 ------------
@@ -236,10 +252,20 @@ bind file but missing from the data fails the report, as does a point with no hi
      - An in-order packet with a context has no payload and no FIN, so it does not
        commit
    * - ``c_swap_rebuild``
-     - ``thr_matcher_vector``
+     - ``thr_matcher``
      - A carried tail hit vector of an older generation is rebuilt from the packet's own
        tables, which happens when a swap falls between two segments of one flow and the
        later one carries the tail
+   * - ``c_short_transfer_full``
+     - ``thr_matcher``
+     - A short-event transfer leaves with every event slot valid and no end marker,
+       eight events in the large build and four in the small one
+   * - ``c_short_transfer_full_end``
+     - ``thr_matcher``
+     - A short-event transfer leaves with every event slot valid and the end marker
+   * - ``c_short_fold``
+     - ``thr_matcher``
+     - The short events of a beat join the newest queued transfer of their packet
    * - ``c_candidate_queue_full``
      - ``thr_verifier``
      - The candidate queue is full and holds back a candidate beat
@@ -262,6 +288,14 @@ bind file but missing from the data fails the report, as does a point with no hi
      - ``thr_verifier_compare``
      - A confirmed string starts in the previous segment and ends past the first beat of
        the current one, so it straddles the segment boundary and a beat boundary
+   * - ``c_entry_outside_class_equal``
+     - ``thr_verifier_compare``
+     - A valid entry whose ID or length lies outside its class's ranges has bytes and
+       bounds that match the packet, so it would confirm if it loaded its string
+   * - ``c_link_past_entries_outside_class``
+     - ``thr_verifier_compare``
+     - Only entries that load nothing hold the candidate's window in a bucket, and the
+       walk still follows the bucket's link
    * - ``c_strings_overlapping``
      - ``thr_correlator``
      - Two confirmed strings of one cycle end one to three bytes apart. Confirmed strings
@@ -272,8 +306,26 @@ bind file but missing from the data fails the report, as does a point with no hi
        lanes confirm it at different ends in one cycle
    * - ``c_short_transfer_one_group``
      - ``thr_correlator``
-     - A short-event transfer carries four events whose entries lie in one group of
-       four
+     - A full short-event transfer arrives whose entries all lie in one group of four.
+       A transfer holds at most one event of each short entry, so only the small build,
+       with four events a transfer, can hit it
+   * - ``c_short_transfer_full``
+     - ``thr_correlator``
+     - A short-event transfer arrives with every event slot valid and no end marker
+   * - ``c_list_wraps``
+     - ``thr_correlator``
+     - A confirmed or short event names a rule list that runs past the last rule-list
+       word
+   * - ``c_list_empty``
+     - ``thr_correlator``
+     - A confirmed event names a rule list of 0 words
+   * - ``c_string_id_outside_bloom``
+     - ``thr_correlator``
+     - A confirmed event names a string ID at or above ``BLOOM_STRINGS`` (3,072, small
+       build 768)
+   * - ``c_event_outside_bounds``
+     - ``thr_correlator``
+     - A confirmed event ends outside the [``LO``, ``HI``] that it carries
    * - ``c_verdict_overflow`` to ``c_verdict_gen_bit``
      - ``thr_correlator``
      - A verdict leaves the correlator with ``OVERFLOW``, ``NOT_INSPECTED``,
@@ -440,7 +492,7 @@ Segments without payload after a swap
 and then sends rounds of pure ACKs on every flow. Ingress must take them at one beat per
 cycle with no stall, and a pure ACK measured alone must leave within the 48 cycles of
 ``latency_64`` and raise no Bloom candidate. In ``make test-top`` at seed 1 the test passes at 1.000 beats
-per cycle, with 42 cycles (large) and 46 cycles (small) and no candidate. It ends with a
+per cycle, with 41 cycles (large) and 45 cycles (small) and no candidate. It ends with a
 FIN without payload on every flow, which must raise no candidate and must not move the
 stamp in the model, and the context image check then reads the write-backs.
 
@@ -490,6 +542,170 @@ only reported, because the rate target is stated for random payload.
 when a class passes fewer candidates than that count, as well as when its rate is above
 the bound. In ``make test-top`` at seed 1 the candidates equalled the model's window hits in every class of
 both builds.
+
+Carried bounds and rule lists
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+A signature entry holds its string's bounds and rule list in W17 and W18, a short entry
+holds its rule list in W2, and every event carries them to the rule correlator. The
+tests below give the same strings other bounds and lists in each bank, so that a field
+read from the wrong bank or entry, or a word lost on the way, changes the rules that
+fire.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Checks
+   * - Top-level ``review_carried_bounds``
+     - Five strings, one of each Bloom class (6, 12 and 40 bytes) and two short ones (2
+       and 3 bytes). Each bank gives every string the opposite bounds of the other bank,
+       [0, 50] or [60, 300], and rule lists of its own. One flow sends ten pairs of
+       segments with a swap between the two, and a string straddles each pair, so the
+       straddling copy ends under near bounds and a second copy further on under far
+       ones. Verdicts and match records are compared with the model, and the rules of
+       each packet in the model are checked against the fields decoded from its bank's
+       image
+   * - Top-level ``table_access``
+     - Selector 0x40 is refused at several indexes. Every new field is written nonzero
+       and read back, and the other bank is read back across three swaps
+   * - Top-level ``register_header``
+     - Signature words W17 and W18 and short word W2 are built through the macros of
+       ``sw/thr_regs.h`` and compared with the table builder's words
+   * - Top-level ``register_header`` and ``generation``
+     - Two banks hold the same strings with other bounds and lists. Both are read back
+       across swaps, and the rules of every packet are checked against its bank's
+       fields. A class-1 signature entry with an ID of the short range names a rule of
+       its own, which must never fire
+   * - Top-level ``registers``
+     - 0x0C8 is ``TABLE_DATA18``, and 0x0CA and 0x0CC answer as unlisted addresses
+   * - Control tests ``read_write`` and ``table_commands`` (``make test-egress``)
+     - ``TABLE_DATA18`` is written and read. Selector 0x40 is refused as unknown for
+       reads and writes. A signature entry of each class with only W18 set must reach
+       the table request with every word intact
+   * - ``make test-verifier``
+     - Every confirmed event is compared on six fields (ID, end, pointer, count, ``LO``
+       and ``HI``). Random words written into signature entries of every class in both
+       banks are read back. Both banks hold the same strings with other lists and
+       bounds, and bank 0 is rewritten under bank-1 traffic. The test "entries outside
+       their class's ranges" puts entries with another class's ID, a short ID, an ID
+       past the last string, a length above the class range or a class-2 length below
+       16 into chain head buckets, and the strings behind them must still be found
+   * - ``make test-matcher``
+     - Table commands are compared on all 19 words, and short events as (ID, end,
+       pointer, count). The test "short lists across swaps" reads the short entries of
+       both banks back and checks the lists of each bank's events across swaps
+   * - ``make test-correlator``
+     - The test "bounds differing between the banks" sends packets of both banks across
+       each swap. The directed tables hold a list that wraps past the last rule-list
+       word, lists of count 0 and ``LO`` and ``HI`` of 16,383. Events of IDs at or above
+       ``BLOOM_STRINGS`` are sent with the filter's assertion ``a_bloom_ids`` off for
+       those packets, and must fire nothing. Commands to table 0x40 must not be
+       acknowledged
+   * - ``make test-model`` and ``make test-tables``
+     - Lists that wrap, count 0, ``LO`` and ``HI`` of 16,383, IDs at and above 3,072
+       (768), the class-range rule, both banks across swaps, and duplicate IDs
+
+A bank in which two valid entries of one store load the same string ID leaves the rules
+and match records of its packets unspecified. The model then marks every packet of that
+bank (``PacketResult.duplicate_ids``), and the correlator testbench fails if its tables
+give any packet that mark.
+
+Short events at line rate
+^^^^^^^^^^^^^^^^^^^^^^^^^
+
+A short table of 64 (16) distinct one-byte strings gives the most short events. The
+large build carries eight of them a transfer and the small one four, and the rule
+correlator walks their lists with eight short and eight Bloom expanders over 32
+rule-list banks, four, four and 16 in the small build. Three tests measure this table.
+
+- Top-level ``perf_short_bytes`` runs it with full tables on 512 (128) flows and must
+  keep one beat a cycle at every frame length.
+- The matcher test "one-byte short table" measures the matcher's own rate at 128, 192,
+  256 and 512-byte frames in both builds and fails below 0.9995 beats per cycle.
+- The correlator test "one-byte short table" feeds the short events as the matcher
+  packs them. Where that stream needs more transfers than the frame has beats, the
+  testbench accepts a figure above the beats only when the correlator takes at most 2%
+  more cycles than the stream has transfers. The test "one-byte short table, full
+  transfers" fills every transfer, so the correlator alone sets the rate, and the
+  testbench prints the rule-list words and scoreboard updates it sustains per cycle.
+  These capacity figures are reported and not checked.
+
+The rate at 128-byte frames depends on how the table spreads its rule IDs over the
+scoreboard banks (see Known gaps).
+
+Figures of this release
+^^^^^^^^^^^^^^^^^^^^^^^
+
+The top-level figures are from ``make test-top`` at seed 1 and the unit figures from
+``make test-correlator``, all on this release's RTL. A figure named a known failure is
+listed in ``dv/tests/known_failures.txt``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Figure
+     - Large
+     - Small
+     - Target and test
+   * - One-byte short table, 64 to 9,000-byte and random frames, beats per cycle
+     - 1.000 each
+     - 1.000 each
+     - 1, ``make test-top``, ``perf_short_bytes``
+   * - Full tables, 64 to 9,000-byte and random frames, beats per cycle
+     - 1.000 each
+     - 1.000 each
+     - 1, ``make test-top``, ``perf_full_tables``
+   * - 64-byte frame, first ingress beat to last egress beat
+     - 43 cycles
+     - 47 cycles
+     - At most 48, ``make test-top``, ``latency_64``
+   * - Every offset hits, prefix groups of four, and nested groups of five
+     - 4.61% of line rate (23.6 cycles per beat) each
+     - 4.61% (23.6) each
+     - Above 4%, ``make test-top``, ``perf_all_hits`` and ``perf_all_hits_nested``
+   * - Bloom candidates per offset, classes 0, 1 and 2
+     - 2.19, 1.83, 1.94 x 10^-4
+     - 1.93, 1.75, 1.82 x 10^-4
+     - At most 3.66 x 10^-4, ``make test-top``, ``perf_bloom_rate``
+   * - Every offset hits a distinct prefix group, 256, 128 and 1,500-byte frames
+     - 0.82%, 2.50%, 3.39%, known failure
+     - 4.59%, 2.81%, 4.47%, known failure at 128 bytes
+     - Above 4%, ``make test-top``, ``review_all_hits_distinct``
+   * - Every offset hits, eight-bucket chains of 40 strings
+     - 0.60%, known failure
+     - 0.61%, known failure
+     - Above 4%, ``make test-top``, ``perf_all_hits_chain``
+   * - Pure ACKs after a swap, rate and latency
+     - 1.000, 41 cycles
+     - 1.000, 45 cycles
+     - 1 and at most 48, ``make test-top``, ``review_pure_acks_after_swap``
+   * - Carried bounds across ten swaps
+     - Passed
+     - Passed
+     - ``make test-top``, ``review_carried_bounds``
+   * - Correlator cycles per packet, full tables, 64, 128, 192, 256, 512, 1,514 and
+       9,000-byte frames
+     - 1.90, 3.69, 5.35, 7.03, 11.78, 15.02, 17.62
+     - 1.22, 1.89, 2.28, 2.74, 3.46, 3.92, 4.50
+     - Frame beats, ``make test-correlator``
+   * - Correlator cycles per packet, one-byte short table, 64, 128, 192, 256 and
+       512-byte frames
+     - 2.02, 4.49, 6.56, 8.63, 15.57
+     - 1.87, 4.08, 6.07, 7.40, 11.62
+     - Frame beats or the short stream, ``make test-correlator``
+   * - Correlator, last end marker to verdict
+     - 13 cycles
+     - 13 cycles
+     - ``make test-correlator``
+
+The correlator's one-byte figures above the frame's beats follow the short stream, for
+example 4.49 cycles for 4.45 transfers a packet at 128-byte frames in the large build.
+With every transfer full, the large correlator sustains 9.80 rule-list words and 16.11
+scoreboard updates per cycle at 512-byte frames, against the 7.9 and 14.6 that the
+interface specification, section Performance, gives as the demand.
 
 Requirements
 ------------
@@ -562,23 +778,44 @@ title that ``make test-flow`` prints for them.
        then a miss on the same index"
      - ``c_seq_row1_read_error``, ``c_verdict_context_error``
    * - Matcher: 32 (16) offsets a beat, window restored from the tail, short
-       comparator, three Bloom classes with loadable H3 seeds
+       comparator with eight (four) events of a packet a transfer, three Bloom classes
+       with loadable H3 seeds
      - ``make test-matcher``, ``make test-model``
-     - ``c_swap_rebuild``, ``c_short_transfer_one_group``
+     - ``c_swap_rebuild``, ``c_short_transfer_one_group``, ``c_short_transfer_full``,
+       ``c_short_transfer_full_end``, ``c_short_fold``
    * - Candidate queue and verifier lanes: whole-string compare, a full queue holds
        ingress, no candidate is dropped
      - ``make test-verifier``, ``make formal`` (``verifier_queue-flops``,
        ``verifier_queue-ram``)
      - ``c_candidate_queue_full``, ``c_chain_length_*``, ``c_bucket_all_confirmed``
+   * - An entry loads its string only when its ID and length lie in its class's ranges,
+       and an entry that loads nothing still counts for the link rule
+     - Verifier test "entries outside their class's ranges", top-level
+       ``register_header`` and ``generation`` (a class-1 entry with a short ID),
+       ``make test-model``
+     - ``c_entry_outside_class_equal``, ``c_link_past_entries_outside_class``
+   * - Every event carries the bounds and rule list of its own signature or short entry
+       in the bank of its packet
+     - Top-level ``review_carried_bounds``, ``table_access``, ``register_header``,
+       ``generation``, ``make test-verifier`` (six fields an event),
+       ``make test-matcher`` ("short lists across swaps"), ``make test-correlator``
+       ("bounds differing between the banks")
+     - ``c_event_outside_bounds``
+   * - A rule list may wrap past the last rule-list word, and a count of 0 is an empty
+       list
+     - ``make test-correlator`` (directed tables), ``make test-model``,
+       ``make test-tables``
+     - ``c_list_wraps``, ``c_list_empty``
    * - Correlator: rule lists, up to four strings a rule, offset and depth limits, the
        class check
      - ``make test-correlator``, top-level ``rules_basic``
      - ``c_strings_overlapping``, ``c_string_repeated_in_beat``,
-       ``c_verdict_overflow``
+       ``c_string_id_outside_bloom``, ``c_verdict_overflow``
    * - Tables load through the indirect access into the shadow bank while traffic runs,
        and refused commands change nothing
-     - Top-level ``table_access``, ``swap_traffic``, control tests ``table_commands``
-       and ``table_timeout`` of ``make test-egress``
+     - Top-level ``table_access`` (19 words, selector 0x40 refused), ``swap_traffic``,
+       control tests ``read_write``, ``table_commands`` and ``table_timeout`` of
+       ``make test-egress``
      - Line and branch coverage of ``rtl/control``
    * - A swap takes effect at a packet boundary, each packet is inspected under one
        generation, and a command or swap while ``PENDING`` is set is refused
@@ -607,8 +844,9 @@ title that ``make test-flow`` prints for them.
        frames)
      - ``c_packet_buffer_full``, ``c_verdict_fifo_full`` (egress phases only)
    * - A beat every cycle for 64 to 9,000-byte frames
-     - Top-level ``throughput_64``, ``jumbo_then_small``, unit throughput figures of
-       ``make test-parser``, ``test-flow``, ``test-matcher`` and ``test-correlator``
+     - Top-level ``throughput_64``, ``jumbo_then_small``, ``perf_full_tables``,
+       ``perf_short_bytes``, unit throughput figures of ``make test-parser``,
+       ``test-flow``, ``test-matcher`` and ``test-correlator``
      - None, the tests measure the rate
    * - A beat every cycle at 256 bytes and up when every context misses
      - Top-level ``perf_context_miss``, flow scenario "throughput, every context
@@ -694,7 +932,9 @@ Corner cases
        top-level ``rules_basic`` case ``flow_segments``
      - ``c_flow_hit_while_filling``
    * - A swap between two segments of one flow
-     - Top-level ``swap_straddle``, ``swap_tail_positions``, matcher test ``swaps``
+     - Top-level ``swap_straddle``, ``swap_tail_positions``, ``review_carried_bounds``
+       (a string across the swap, whose bounds differ between the banks), matcher test
+       ``swaps``
      - ``c_swap_rebuild``
    * - A pure ACK (in order, length 0, no FIN) after a swap, which carries no tail,
        raises no candidate and keeps the old generation's stamp and vector bits
@@ -801,8 +1041,7 @@ Continuous integration).
      - ``c_swap_rebuild``
    * - 11
      - ``make test-correlator``, top-level ``perf_full_tables`` and
-       ``perf_short_bytes`` (known failure in the large build), with their planted
-       runs
+       ``perf_short_bytes``, with their planted runs
      - Line and branch coverage of ``thr_correlator_short``
    * - 12
      - ``make test-tables``, correlator full-table load (worst column spread)
@@ -896,8 +1135,8 @@ Continuous integration).
        data"
      - ``c_in_order_empty``, ``c_swap_rebuild``
    * - R5
-     - ``make coverage`` on this release's RTL, unit and top-level tests (see
-       Results)
+     - Not met. ``make coverage`` has not been run on this release's RTL, and its last
+       figures are of the RTL before the correlator sizing change (see Results)
      - None
    * - R6
      - ``make pnr``, outside CI
@@ -907,17 +1146,19 @@ Continuous integration).
        end once, before this release's last RTL changes
      - None
    * - S1
-     - Top-level ``perf_short_bytes`` (known failure in the large build),
-       ``perf_full_tables``, each with its planted run
-     - None, the tests measure the rate
+     - Fixed by R9. Top-level ``perf_short_bytes`` (1.000 beats per cycle at every
+       length in both builds), ``perf_full_tables``, each with its planted run, matcher
+       test "one-byte short table"
+     - ``c_short_transfer_full``, ``c_short_fold``
    * - S2
-     - Correlator test "one-byte short table"
-     - None, the test measures cycles per packet
+     - Fixed by R9. Correlator tests "one-byte short table" and "one-byte short table,
+       full transfers" (rule-list words per cycle)
+     - None, the tests measure cycles per packet and words per cycle
    * - S3
      - ``make test-matcher``, ``make test-correlator``, top-level ``perf_short_bytes``
-     - ``c_short_transfer_one_group``
+     - ``c_short_transfer_one_group`` (small build only), ``c_short_transfer_full``
    * - E1
-     - Top-level ``review_all_hits_distinct`` (known failure)
+     - Top-level ``review_all_hits_distinct`` (known failure in both builds)
      - ``c_strings_nested``
    * - E2
      - Top-level ``review_same_cycle_duplicates``, matcher test ``tail order``, the
@@ -938,6 +1179,10 @@ Continuous integration).
    * - L2
      - None. ``make pnr`` stops a run of the whole flow manager at its macro input check
      - None
+   * - L6
+     - ``syn/macro_inputs.py`` on the correlator netlists of ``make synth``, which
+       finds no RAM input pin fed from a port in either build, ``make test-correlator``
+     - None
    * - K1
      - Top-level ``control_under_traffic``, control test ``ctrl_timing``, the control
        assertions ``a_ctrl_old_in_response``, ``a_ctrl_new_after_response``,
@@ -949,6 +1194,58 @@ Continuous integration).
      - None
    * - T2
      - ``make synth`` of the large correlator, ``make test-correlator``
+     - None
+
+The correlator sizing review numbers its findings R8, R9 and G1 to G7.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 56 30
+
+   * - Finding
+     - Tests
+     - Cover points
+   * - R8
+     - Top-level ``review_carried_bounds``, ``table_access``, ``register_header`` and
+       ``generation``, verifier tests on six fields an event and on the signature words
+       of both banks, correlator test "bounds differing between the banks", ``make
+       synth`` of the correlator for its macro count
+     - ``c_event_outside_bounds``
+   * - R9
+     - Top-level ``perf_short_bytes`` (1.000 beats per cycle at every length in both
+       builds), matcher test "one-byte short table" (1.000 at 128 to 512-byte frames in
+       both builds), correlator tests "one-byte short table" and "one-byte short table,
+       full transfers". The rate at 128-byte frames depends on the table (see Known
+       gaps)
+     - ``c_short_transfer_full``, ``c_short_transfer_full_end``, ``c_short_fold``
+   * - G1
+     - Top-level ``table_access``, verifier test "signature entry words read back,
+       every class and bank" (random words, IDs above the build's width included)
+     - None
+   * - G2
+     - Verifier test "entries outside their class's ranges", in which the strings behind
+       buckets of entries that load nothing must still be found
+     - ``c_link_past_entries_outside_class``
+   * - G3
+     - Verifier test "entries outside their class's ranges", top-level
+       ``register_header`` and ``generation`` (a class-1 entry with a short ID, whose
+       rule never fires), ``make test-model``
+     - ``c_entry_outside_class_equal``
+   * - G4
+     - Correlator directed tables (a list that wraps and lists of count 0),
+       ``make test-model``, ``make test-tables``
+     - ``c_list_wraps``, ``c_list_empty``
+   * - G5
+     - Correlator test "one-byte short table, full transfers", 9.80 rule-list words
+       and 16.11 scoreboard updates per cycle at 512-byte frames in the large build
+     - None, the test measures the rate
+   * - G6
+     - Correlator test "one-byte short table, full transfers", whose capacity figures
+       are printed and not checked
+     - None
+   * - G7
+     - ``syn/macro_inputs.py --ports`` on the netlists of ``make synth``, not a
+       simulation case
      - None
 
 Formal proofs
@@ -1086,8 +1383,8 @@ tests run at full size. Every Verilator build of a unit or top-level test passes
      - ``a_progress``
      - ``thr_egress``: ``a_head_moves``, in ``make test-egress`` and ``make test-top``
 
-The assertions below belong to this release's RTL changes and have no proof of their
-own. Each runs in its unit's tests and in ``make test-top``.
+The assertions below belong to the RTL changes of the closure work and of this release,
+and have no proof of their own. Each runs in its unit's tests and in ``make test-top``.
 
 .. list-table::
    :header-rows: 1
@@ -1111,6 +1408,27 @@ own. Each runs in its unit's tests and in ``make test-top``.
      - ``thr_flow_resolve``: ``a_empty_keeps_tail``
    * - A packet without payload bytes raises no candidate
      - ``thr_matcher_builder``: ``a_empty_packet_no_candidates``
+   * - A short-event transfer holds events of one packet only, a beat's events join a
+       queued transfer only when they are of the same packet and disjoint from it, and
+       no short table write goes to the bank of the events being sent
+     - ``thr_matcher_short``: ``a_transfer_one_packet``, ``a_fold_disjoint``,
+       ``a_pool_bank_quiet``
+   * - A confirmed event lies in its entry's class ranges, and the verifier sends only
+       IDs below ``BLOOM_STRINGS``
+     - ``thr_verifier_compare``: ``a_event_in_class``. ``thr_verifier_merge``:
+       ``a_event_bloom_id``
+   * - The correlator's short stage never holds a transfer, and the events of each
+       transfer are counted exactly
+     - ``thr_correlator_short``: ``a_stage_never_held``, ``a_beat_events``,
+       ``a_window_thermometer``
+   * - A rule-list walk takes at most one word a bank each cycle, and an expander job
+       is pushed only when there is room
+     - ``thr_correlator_walker``: ``a_run_in_banks``, ``a_job_room``
+   * - Each scoreboard bank finishes its packets in order and only after taking every
+       entry loaded for the packet, each bank picks at most one pending lane, and the
+       packet tags never run out
+     - ``thr_correlator_rules``: ``a_bank_in_order``, ``a_packets_room``,
+       ``a_load_total``, ``a_pick_one_hot``
 
 Mutants
 -------
@@ -1152,8 +1470,35 @@ and truncates to 0 in the index width, so ``hit_entry`` is unchanged in every bu
 ``m017.ys`` proves both builds. m027 is an off-by-one port on the event filter's
 flattened update in ``rtl/correlator/thr_correlator_filter.sv``.
 
-In a run of ``.ci/run`` on this release, ``make mutants`` killed 29 mutants and proved 2
-equivalent (m017 and m021), with none waived, of 31.
+New rows are drawn by ``dv/mutants/draw.sh UNIT TARGET COUNT FILE...``. With
+``DRAW_SINCE`` set to a revision, it draws only from the lines added or changed since
+that revision, so that a release's new code gets deliberate test bugs of its own.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Rows
+     - Change in this release
+   * - m028, m029, m030
+     - Left the table, because the correlator lines they mutated are gone
+   * - m023, m025, m026, m027, m031
+     - Line numbers moved to where their text now stands
+   * - m032, m033, m034 (correlator), m035 (matcher), m036 (verifier)
+     - New, drawn with ``DRAW_SINCE=56026f9`` from the lines changed since that
+       revision
+
+The table holds 33 rows. On this release's RTL only the rows of the verifier and the
+correlator and m035 have been run, 11 in all. m023 to m027, m031 to m034 and m036 were
+killed by the small build. m035 survived ``make test-matcher`` in both builds, so that
+run failed. m035 shifts each term of the count of a transfer's short events one place,
+so only counter 8 (short-string events) goes wrong, and the matcher testbench of that
+run did not check the count that the matcher sends to control. The top-level tests
+compare counter 8 with the model exactly, but a mutant runs only against its unit's
+test. The other 22 rows
+were last run in a CI run on the RTL before this release's correlator change, in which
+every row then in the table was killed or proved equivalent (29 killed, m017 and m021
+proved, none waived, of 31).
 
 Continuous integration
 ----------------------
@@ -1222,3 +1567,21 @@ Known gaps
 - The flow manager testbench zeroes bytes 44 to 55 (the tail hit vector and its stamp)
   before it compares a context image. Only the top-level context image check compares
   them.
+- ``make coverage``, ``make soak`` and ``make gate`` have not been run on this release's
+  RTL. The figures under Coverage are of the RTL before the correlator sizing change,
+  and the ten new cover points have no recorded hit.
+- With a one-byte short table, the scoreboard bank (rule ID mod 32) with the most
+  updates takes about 2.1 times the mean. With the random table of seed 5 the
+  correlator testbench ran at that bank's limit, 4.06 cycles per packet at 128-byte
+  frames of four beats. One beat per cycle at 128-byte frames with a one-byte short
+  table therefore depends on how the table spreads its rule IDs over the banks, and the
+  figures of this release are for the tables of seed 1.
+- The event filter's drop of string IDs at or above ``BLOOM_STRINGS`` cannot be shown
+  in simulation. Its read of the done bit for such an ID, which lies outside the done
+  bits, already suppresses the event, and a deliberate fault that removed the drop
+  passed ``make test-correlator``.
+- ``c_short_transfer_one_group`` can be hit only in the small build, because a
+  transfer holds at most one event of each short entry and a group has four entries.
+- m035 survived ``make test-matcher`` in the only mutant run on this release's RTL,
+  whose matcher testbench did not check the short-event count that the matcher sends to
+  counter 8 (see Mutants).

@@ -354,9 +354,9 @@ package thr_pkg;
 
   // Confirmed events of one cycle, or an end marker
   typedef struct packed {
-    logic                                         is_end;
-    logic                                         bank;
-    logic [PKT_NUM_W-1:0]                         pkt_num;
+    logic                                            is_end;
+    logic                                            bank;
+    logic [PKT_NUM_W-1:0]                            pkt_num;
     logic [VERIFIED_EVENTS_PER_BEAT-1:0]             valid;
     confirmed_event_t [VERIFIED_EVENTS_PER_BEAT-1:0] events;
   } verified_beat_t;

@@ -35,6 +35,7 @@ const int kEntryW = kBuild.small ? 7 : 9;
 const int kCountW = kBuild.small ? 5 : 6;
 const int kStringIdW = kBuild.small ? 10 : 12;
 const int kShortSlots = kBuild.small ? 4 : 8;
+const int kCandCountW = kBuild.small ? 2 : 3;
 const int kListW = kBuild.small ? 11 : 13;
 const int kCacheEntries = kBuild.cache_entries;
 const int kHashW = kBuild.bloom_hash_w;
@@ -445,6 +446,19 @@ class Bench {
       }
       tick();
     }
+
+    // Let the registered event counts settle, then compare them with the events taken
+    tick();
+    tick();
+    checks_++;
+    if (short_counted_ != short_taken_)
+      fail("short-event count " + std::to_string(short_counted_) + ", events sent " + std::to_string(short_taken_));
+    for (int cls = 0; cls < 3; cls++) {
+      checks_++;
+      if (cand_counted_[cls] != cand_class[cls])
+        fail("class " + std::to_string(cls) + " candidate count " + std::to_string(cand_counted_[cls]) +
+             ", candidates sent " + std::to_string(cand_class[cls]));
+    }
   }
 
   void fail(const std::string& text) {
@@ -469,6 +483,13 @@ class Bench {
   uint64_t short_events_bank[2] = {0, 0};
   uint64_t short_lists_nonzero = 0;
   uint64_t table_reads = 0;
+
+ private:
+  uint64_t short_counted_ = 0;
+  uint64_t short_taken_ = 0;
+  uint64_t cand_counted_[3] = {0, 0, 0};
+
+ public:
 
   double beat_span() const { return (double)(last_beat_cycle - first_beat_cycle + 1); }
 
@@ -565,6 +586,10 @@ class Bench {
   void sample() {
     Vthr_matcher& d = *dut_;
     if (!d.i_rst_n) return;
+
+    // Add up the event counts that the counters receive
+    short_counted_ += d.o_short_count;
+    for (int cls = 0; cls < 3; cls++) cand_counted_[cls] += (d.o_cand_count >> (cls * kCandCountW)) & ((1u << kCandCountW) - 1);
 
     if (d.i_desc_valid && d.o_desc_ready) {
       desc_queue_.pop_front();
@@ -700,6 +725,7 @@ class Bench {
       if (!pkt->short_got.insert({id, pos, pointer, count}).second)
         fail("packet " + std::to_string(pkt->pkt_num) + " short event repeated");
       short_events_bank[pkt->gen & 1]++;
+      short_taken_++;
       short_lists_nonzero += count != 0;
       events++;
     }

@@ -56,19 +56,18 @@ named test loads it full.
 | Verdict FIFO | 512 verdicts | 512 verdicts | | `make test-egress`, phase `verdict_queue_full` (the top-level `verdict_fifo_full` does not fill it, see Known issues) |
 | Back-to-back 64-byte frames, flow tracking off, no rules | 1.000 | 1.000 | 1 | `make test-top`, `throughput_64`, and `make test-parser`, `rate-64` |
 | Full tables, 512 (128) flows, 64, 128, 256, 512, 1,514, 9,000-byte and random frames | 1.000 each | 1.000 each | 1 | `make test-top`, `perf_full_tables` |
-| One-byte short table, 64, 128, 256, 512-byte frames | 1.000, 0.734, 0.918, 1.000, missed at 128 and 256 bytes, see Known issues | 1.000 each | 1 | `make test-top`, `perf_short_bytes` |
-| One-byte short table, 1,514, 9,000-byte and random frames | 1.000 | 1.000 | 1 | `make test-top`, `perf_short_bytes` |
+| One-byte short table, 64, 128, 256, 512, 1,514, 9,000-byte and random frames | 1.000 each | 1.000 each | 1 | `make test-top`, `perf_short_bytes` |
 | Every context missing at 100-cycle latency, 256-byte and random 256 to 9,000-byte frames | 1.000, 1.000 | 1.000, 1.000 | 1 | `make test-top`, `perf_context_miss` |
 | Ingress stall cycles, one 9,000-byte frame then 200 64-byte frames | 0 | 0 | 0 | `make test-top`, `jumbo_then_small` |
 | Header records per cycle, classifier, and flow manager with 512 (128) flows hitting | 0.500, 0.500 | 0.500, 0.501 | 0.5 | `make test-classifier`, "full rate", and `make test-flow`, "throughput, every flow hitting, 64-byte frames" |
-| 64-byte frame, first ingress beat to last egress beat | 44 cycles | 48 cycles | at most 48 cycles | `make test-top`, `latency_64` |
-| Bloom candidates per offset, classes 0, 1, 2, full tables, random payload | 2.05, 2.02, 1.97 x 10^-4 | 1.93, 1.79, 1.99 x 10^-4 | at most 3.66 x 10^-4 | `make test-top`, `perf_bloom_rate` |
+| 64-byte frame, first ingress beat to last egress beat | 43 cycles | 47 cycles | at most 48 cycles | `make test-top`, `latency_64` |
+| Bloom candidates per offset, classes 0, 1, 2, full tables, random payload | 2.19, 1.83, 1.94 x 10^-4 | 1.93, 1.75, 1.82 x 10^-4 | at most 3.66 x 10^-4 | `make test-top`, `perf_bloom_rate` |
 | Every offset hits, prefix groups of four | 4.61% of line rate (23.6 cycles per beat) | 4.61% (23.6) | above 4% | `make test-top`, `perf_all_hits` |
 | Every offset hits, nested groups of five in one bucket | 4.61% (23.6) | 4.61% (23.6) | above 4% | `make test-top`, `perf_all_hits_nested` |
 | Every offset hits, eight-bucket chains of 40 strings | 0.60% (180.4), missed, see Known issues | 0.61% (179.4), missed, see Known issues | above 4% | `make test-top`, `perf_all_hits_chain` |
-| Every offset hits, a distinct prefix group at every offset, 256, 128, 1,500-byte frames | 0.68%, 1.44%, 2.78%, missed, see Known issues | 4.47%, 2.81%, 4.45%, missed at 128 bytes, see Known issues | above 4% | `make test-top`, `review_all_hits_distinct` |
+| Every offset hits, a distinct prefix group at every offset, 256, 128, 1,500-byte frames | 0.82%, 2.50%, 3.39%, missed, see Known issues | 4.59%, 2.81%, 4.47%, missed at 128 bytes, see Known issues | above 4% | `make test-top`, `review_all_hits_distinct` |
 | Held ingress cycles after a swap under 512 (128) flows of 64-byte frames | 427 (budget 1,024) | 0 (budget 384) | 2 (3) per flow | `make test-top`, `swap_all_flows` |
-| Pure ACKs after a swap on 512 (128) flows whose tail windows all hit | 1.000, 42 cycles, no candidate | 1.000, 46 cycles, no candidate | 1, at most 48 cycles | `make test-top`, `review_pure_acks_after_swap` |
+| Pure ACKs after a swap on 512 (128) flows whose tail windows all hit | 1.000, 41 cycles, no candidate | 1.000, 45 cycles, no candidate | 1, at most 48 cycles | `make test-top`, `review_pure_acks_after_swap` |
 | A FIN alone after a swap, then a segment, tail starts -63 to -1 for a string of each class | 94 rules of 94 expected | 94 of 94 | every rule | `make test-top`, `review_fin_after_swap` |
 | Verdicts and match records, one record per fired rule, in packet order | compared with the model | compared with the model | no missed or false rule | every test of `make test-top`, and `make formal`, `correlator_match-prove` |
 | Match stream rate | not measured | not measured | one record per cycle | not measured |
@@ -80,9 +79,9 @@ named test loads it full.
 | Parser | Ethernet with up to two VLAN tags, IPv4 with options, IPv6 without extension headers, TCP and UDP, every flag of the specification, a new frame every two beats, payload realigned to lane 0 with Ethernet padding removed |
 | Header classifier | Address, port-range and class tables in two banks, source and destination fields compared in two steps with one compare bank, class vector into a 64-deep FIFO |
 | Flow context manager | CRC-32 flow hash, fully associative context cache with a pipelined CAM and clock replacement, read slots with out-of-order returns, write-back buffer, the eight-row sequence table and one commit point per packet, read and write errors |
-| Window matcher | Carried tail restored from the cache with forwarding of pending tail writes, short comparator with any four events of a packet a transfer, three Bloom classes with four H3 hashes on tables replicated per offset, tail hit vector, candidate builder that sends each class's candidates in rising start position |
-| Candidate queue and verifier lanes | 64-deep lane-wide queue, lanes with their own displacement tables and signature stores of 256 (64) five-entry buckets per class, chains of up to eight buckets, a registered access per store slice, merge back to dispatch order with five event slots per lane |
-| Rule correlator | Event filter on every lane's events each cycle, eight expanders over 16 rule-list banks, 32 rule-table and scoreboard banks with slot windows and the class check, verdict builder and match stream |
+| Window matcher | Carried tail restored from the cache with forwarding of pending tail writes, short comparator whose entries carry their rule lists, with any eight (four) events of a packet a transfer, three Bloom classes with four H3 hashes on tables replicated per offset, tail hit vector, candidate builder that sends each class's candidates in rising start position |
+| Candidate queue and verifier lanes | 64-deep lane-wide queue, lanes with their own displacement tables and signature stores of 256 (64) five-entry buckets per class, each entry with its string's bounds and rule list, chains of up to eight buckets, a registered access per store slice, merge back to dispatch order with five event slots per lane |
+| Rule correlator | Event filter on every lane's events each cycle against the bounds they carry, 16 (8) expanders over 32 (16) rule-list banks, 32 rule-table and scoreboard banks with slot windows and the class check, each scoreboard bank moving to the next packet on its own, verdict builder and match stream |
 | Packet buffer and egress | Frames released in order with the verdict on the last beat |
 | Control | AXI4-Lite registers, indirect table access, generation swap with the pending rule, sticky errors, counter snapshots |
 
@@ -166,19 +165,24 @@ loaded 8-core machine.
 | Flow manager, 512 (128) flows all hitting, headers per cycle | 0.500 | 0.501 | 0.5 | `make test-flow` |
 | Flow manager, every context missing at 100-cycle latency, 256-byte frames | 0.125 headers per cycle | 0.063 | 1/8, 1/16 | `make test-flow` |
 | Matcher, full tables, random payload | 1.000 beats per cycle | 1.000 | 1 | `make test-matcher` |
+| Matcher, one-byte short table, 128, 192, 256 and 512-byte frames | 1.000 beats per cycle each | 1.000 each | 1 | `make test-matcher` |
 | Matcher cycles per beat when every offset hits | 23.62 | 23.66 | at most 27 | `make test-matcher` |
 | Verifier cycles per beat when every offset hits, groups of one, two, four, five and five nested | 24.09 | 24.05 | at most 27 | `make test-verifier` |
 | Verifier cycles per beat, a class-2 prefix group of 32 strings | 167.47 | 119.62 | at most 27 | `make test-verifier` |
-| Correlator cycles per packet, full tables, 64, 128, 256, 512, 1,514 and 9,000-byte frames | 1.91, 3.94, 7.50, 11.99, 15.77, 16.12 | 1.25, 1.84, 2.56, 3.56, 4.02, 4.38 | frame beats | `make test-correlator` |
-| Correlator cycles per packet, one-byte short table, 64 to 512-byte frames | 2.63, 6.85, 12.51, 20.40 | 2.01, 4.16, 7.46, 11.64 | frame beats | `make test-correlator` |
+| Correlator cycles per packet, full tables, 64, 128, 192, 256, 512, 1,514 and 9,000-byte frames | 1.90, 3.69, 5.35, 7.03, 11.78, 15.02, 17.62 | 1.22, 1.89, 2.28, 2.74, 3.46, 3.92, 4.50 | frame beats | `make test-correlator` |
+| Correlator cycles per packet, one-byte short table, 64, 128, 192, 256 and 512-byte frames | 2.02, 4.49, 6.56, 8.63, 15.57 | 1.87, 4.08, 6.07, 7.40, 11.62 | frame beats | `make test-correlator` |
+| Correlator, sustained rule-list words and scoreboard updates per cycle, one-byte short table in full transfers, 512-byte frames | 9.80, 16.11 | 4.38, 7.55 | 7.9, 14.6 (0.99, 1.82) | `make test-correlator` |
+| Correlator, end marker of the last event stream to verdict | 13 cycles | 13 cycles | | `make test-correlator` |
 
-The correlator testbench feeds the short events four to a transfer, as the matcher
-sends them, so its one-byte figures in the large build follow the short-event stream
-rather than the correlator. The stream needs 2.63 to 20.35 transfers a packet there, and
-the correlator takes 2.63 to 20.40 cycles. The testbench accepts a figure above the
-frame's beats only when the correlator keeps up with such a stream. The
-stage-by-stage latency of a 64-byte frame is in the interface specification, section
-Performance.
+The correlator testbench feeds the short events as the matcher sends them, eight (four)
+to a transfer, so its one-byte figures follow the short-event stream rather than the
+correlator (4.45 transfers a packet for the 4.49 cycles at 128 bytes in the large
+build). The testbench accepts a figure above the frame's beats only when the correlator
+keeps up with such a stream. To measure the correlator's own rate it also runs the
+one-byte table with every transfer full, and the sustained words and updates above come
+from that run. The targets in that row are the demand of the interface specification,
+section Performance. The stage-by-stage latency of a 64-byte frame is in the interface
+specification, section Latency.
 
 ## Synthesis
 
@@ -190,30 +194,54 @@ and the whole builds with a shorter script (`SYNTH_ABC_FAST`), without its fraig
 sequential sweep and choice passes, because the default script had not finished the
 large correlator after 5,400 s.
 
-Every figure below except the large classifier's comes from a `make synth` run on this
-release's RTL. The large classifier's figure comes from a run that did not record hold
-slack, and it has not been rerun. The whole large build, about twice the cells of the
-small one, has not been run, so the large build is timed unit by unit.
+The verifier, matcher, correlator and control units changed in this release, and their
+figures come from `make synth` runs on this release's RTL, except the large matcher's,
+which was not rerun. The parser, classifier, flow manager and egress did not change, and
+their figures come from runs on the RTL before this release. The large classifier's run
+did not record hold slack. The whole small build was not rerun on this release's RTL,
+and the whole large build, about twice the cells of the small one, has never been run,
+so both builds are timed unit by unit.
 
 | Build | Unit | Cells | Macros | Worst setup slack | Worst hold slack |
 | --- | --- | ---: | --- | ---: | ---: |
 | large | parser | 50,605 | 7 fakeregfile_32x46 | +537.1 ps | +48.4 ps |
 | large | classifier | 348,557 | 7 fakeram7_128x64, 2 fakeram7_64x21, 4 fakeregfile_64x64 | +1,130 ps | not recorded |
 | large | flow | 175,836 | 64 fakeregfile_128x64, 8 fakeregfile_64x64 | +254.2 ps | +48.5 ps |
-| large | matcher | 1,542,075 | 768 fakeram7_256x32 | +50.5 ps | +75.4 ps |
-| large | verifier | 266,873 | 240 fakeram7_128x64, 80 fakeram7_256x256, 168 fakeram7_256x32, 37 fakeregfile_64x64 | +144.7 ps | +47.3 ps |
-| large | correlator | 800,586 | 1,464 fakeregfile_128x64, 12 fakeregfile_32x46 | +211.5 ps | +47.8 ps |
+| large | matcher, RTL before this release | 1,542,075 | 768 fakeram7_256x32 | +50.5 ps | +75.4 ps |
+| large | verifier | 333,290 | 240 fakeram7_128x64, 120 fakeram7_256x256, 128 fakeram7_256x32, 37 fakeregfile_64x64 | +696.8 ps | +47.3 ps |
+| large | correlator | 1,085,900 | 288 fakeregfile_128x64, 24 fakeregfile_32x46 | +246.0 ps | +47.8 ps |
 | large | egress | 10,789 | 44 fakeregfile_128x64 | +682.9 ps | +68.0 ps |
-| large | control | 14,257 | none | +1,149.6 ps | +75.4 ps |
+| large | control | 14,385 | none | +1,116.4 ps | +75.4 ps |
 | small | parser | 42,428 | 4 fakeregfile_32x46 | +644.3 ps | +48.4 ps |
 | small | classifier | 91,573 | 1 fakeram7_128x64, 9 fakeram7_64x21 | +1,141.3 ps | +48.5 ps |
 | small | flow | 74,686 | 16 fakeregfile_128x64, 8 fakeregfile_64x64 | +210.3 ps | +48.4 ps |
-| small | matcher | 708,792 | 768 fakeram7_64x21 | +225.2 ps | +75.4 ps |
-| small | verifier | 167,775 | 110 fakeram7_128x64, 60 fakeram7_64x21, 19 fakeregfile_64x64 | +764.4 ps | +47.3 ps |
-| small | correlator | 259,448 | 222 fakeregfile_128x64, 64 fakeregfile_64x64, 6 fakeregfile_32x46 | +385.4 ps | +47.8 ps |
+| small | matcher | 714,456 | 768 fakeram7_64x21 | +284.7 ps | +75.4 ps |
+| small | verifier | 196,834 | 140 fakeram7_128x64, 20 fakeram7_64x21, 19 fakeregfile_64x64 | +912.7 ps | +47.3 ps |
+| small | correlator | 258,238 | 40 fakeregfile_128x64, 64 fakeregfile_64x64, 11 fakeregfile_32x46 | +399.8 ps | +47.8 ps |
 | small | egress | 6,688 | 28 fakeregfile_128x64 | +772.0 ps | +68.0 ps |
-| small | control | 14,268 | none | +1,104.2 ps | +75.4 ps |
-| small | whole build | 1,527,729 | 111 fakeram7_128x64, 837 fakeram7_64x21, 272 fakeregfile_128x64, 91 fakeregfile_64x64, 10 fakeregfile_32x46 | +266.0 ps | +47.8 ps |
+| small | control | 14,313 | none | +1,107.4 ps | +75.4 ps |
+| small | whole build, RTL before this release | 1,527,729 | 111 fakeram7_128x64, 837 fakeram7_64x21, 272 fakeregfile_128x64, 91 fakeregfile_64x64, 10 fakeregfile_32x46 | +266.0 ps | +47.8 ps |
+
+This release carries each string's bounds and rule list in its signature or short
+entry, so the rule correlator no longer holds a bounds table for every filter port and
+a string table for every expander. The table compares `make synth` before and after the
+change for every unit it touched. The figures before come from `make synth` on the RTL
+before this release, and their SRAM bits and macro area are computed from the macro
+counts with the macros' LEF sizes, as `make synth` does. The large matcher was not
+rerun. Each verifier lane keeps its own copy of the signature store, so the bounds and
+list of an entry are held once per lane (each lane must accept a candidate every cycle),
+and every correlator table is held once per bank. The large correlator has more cells
+because its walk has twice the expanders, list banks and queue depth.
+
+| Build | Unit | Cells before, after | SRAM bits before, after | Macro area before, after | Macros before | Macros after |
+| --- | --- | --- | --- | --- | --- | --- |
+| large | verifier | 266,873, 333,290 | 8,736,768, 11,030,528 | 0.378, 0.475 mm2 | 240 fakeram7_128x64, 80 fakeram7_256x256, 168 fakeram7_256x32, 37 fakeregfile_64x64 | 240 fakeram7_128x64, 120 fakeram7_256x256, 128 fakeram7_256x32, 37 fakeregfile_64x64 |
+| large | correlator | 800,586, 1,085,900 | 12,010,752, 2,394,624 | 0.412, 0.083 mm2 | 1,464 fakeregfile_128x64, 12 fakeregfile_32x46 | 288 fakeregfile_128x64, 24 fakeregfile_32x46 |
+| small | matcher | 708,792, 714,456 | 1,032,192, 1,032,192 | 0.047, 0.047 mm2 | 768 fakeram7_64x21 | 768 fakeram7_64x21 |
+| small | verifier | 167,775, 196,834 | 1,059,584, 1,251,584 | 0.048, 0.056 mm2 | 110 fakeram7_128x64, 60 fakeram7_64x21, 19 fakeregfile_64x64 | 140 fakeram7_128x64, 20 fakeram7_64x21, 19 fakeregfile_64x64 |
+| small | correlator | 259,448, 258,238 | 2,089,600, 606,016 | 0.078, 0.027 mm2 | 222 fakeregfile_128x64, 6 fakeregfile_32x46, 64 fakeregfile_64x64 | 40 fakeregfile_128x64, 11 fakeregfile_32x46, 64 fakeregfile_64x64 |
+| large | control | 14,257, 14,385 | 0, 0 | 0.000, 0.000 mm2 | none | none |
+| small | control | 14,268, 14,313 | 0, 0 | 0.000, 0.000 mm2 | none | none |
 
 The shorter ABC script keeps a loop-carried sum or XOR as the ripple it is written as,
 so such logic on a timed path is written as a balanced tree. Each verifier hash bit is
@@ -385,11 +413,14 @@ large build and the other three units have not been run at gate level.
 
 ## Known issues
 
-- With a short table of 64 one-byte strings the large build stalls ingress on 128 and
-  256-byte frames (0.734 and 0.918 beats per cycle in `perf_short_bytes`). Random payload then brings 4.45
-  short events a beat, more than the four a transfer that the short-event stream
-  carries, and the correlator's eight expanders on 16 rule-list banks walk about 6.5
-  rule-list words a cycle against the 7.8 needed (Design review, section Review of the closure changes, S1 and S2).
+- A one-byte short table loads the 32 scoreboard banks unevenly, because a bank takes
+  the rules whose ID is its number mod 32. In the correlator testbench the busiest bank
+  took about 2.1 times the mean, and with the table of seed 5 the correlator ran at that
+  bank's limit (4.06 cycles per packet for 128-byte frames of 4 beats in the large
+  build). `perf_short_bytes` runs at 1.000 at every length with the table of seed 1, so
+  line rate at 128-byte frames with a one-byte short table depends on how the table
+  spreads rule IDs over the banks (Design review, section Correlator sizing review,
+  R9).
 - When every offset hits and the hit windows lead into prefix groups that span a chain,
   each candidate walks the whole chain (0.60% and 0.61% of line rate with eight-bucket chains of 40 strings in `perf_all_hits_chain`). Tables
   whose hit windows lead into groups of more than five strings miss the every-offset
@@ -397,21 +428,33 @@ large build and the other three units have not been run at gate level.
   beat in the verifier testbench.
 - When every offset starts its own prefix group of four or five nested strings, the
   rule correlator walks the rule lists of thousands of distinct strings a packet
-  (`review_all_hits_distinct`, down to 0.68% of line rate in the large build and 2.81% in the small one). Meeting the target needs a wider
-  rule-list walk (Design review, section Review of the closure changes, E1).
+  (`review_all_hits_distinct`, down to 0.82% of line rate in the large build and 2.81%
+  in the small one, with the walk of this release). Meeting the target needs a still
+  wider rule-list walk (Design review, section Review of the closure changes, E1).
 - The throughput targets assume the rule lists of full tables and fewer than one fired
   rule per cycle. Longer lists on one-byte strings, or traffic that fires more rules,
   can fall below line rate. Neither case is measured.
-- The small build meets the 64-byte latency of 48 cycles with no margin. The rule
-  correlator takes 14 of them, from the verifier's end marker to the verdict.
+- The small build meets the 64-byte latency of 48 cycles with one cycle of margin (47
+  in `latency_64`). The rule correlator takes 13 of them, from the verifier's end marker
+  to the verdict.
 - The classifier takes a header every two cycles, the same rate as the flow context
   manager. After a stall that leaves N header records queued in the parser,
   back-to-back 64-byte frames keep their class vectors 2N cycles late.
 - The flow manager cannot be laid out whole, because its tail and context arrays take
   782 macro input pins from its ports in the small build (Design review, section Closure findings, L2). The large
   flow lookup, which stands in for the unit, is too large for one run.
-- The whole large build has not been synthesized. Each of its units meets 425 MHz on its
-  own in `make synth` (see Synthesis).
+- The whole large build has never been synthesized, and neither the whole small build
+  nor the large matcher was synthesized on this release's RTL. Every unit of both builds
+  meets 425 MHz on its own in `make synth`, the large matcher on the RTL before this
+  release (see Synthesis).
+- The rule correlator's event filter drops events whose string ID is not below 3,072
+  (768). No simulation can show that drop, because the filter's per-string state for
+  such an ID already suppresses the event, so a fault that removes the drop passes the
+  correlator testbench.
+- The combinational port path lists of the verifier, the rule correlator and the control
+  unit in the interface specification (section Combinational port paths) were taken from
+  the netlists before this release, whose table bus had 18 data words, and have not been
+  taken again.
 - `make pnr` has passed on the two control units only. No unit with RAM macros has
   passed. The small egress routed cleanly and missed hold at the fast corner by 22.0 ps,
   and by 4.4 ps on four RAM write pins when rerun with a 30 ps hold margin. The small verifier store
@@ -420,15 +463,11 @@ large build and the other three units have not been run at gate level.
   routing for lack of time. The classifier and the matcher stop in the flow's synthesis
   on its 4,096-bit memory limit, and the correlator and the flow manager at the macro
   input check (see Layout). This release is therefore not version 1.0.
-- `make coverage` ran to its end on this release's RTL with the top-level testbench
-  before its stream and drain checks: 99.9% of lines (1,402 of 1,404), 99.9% of
-  branches (2,677 of 2,680) and all 48 cover points hit (see Verification, section Coverage).
-  The misses were two exclusions left on the line numbers of earlier RTL and a constant
-  function. With those exclusions corrected, CI's check of the unit tests found 100% of
-  lines (1,382) and of branches (2,624). `c_flow_read_waits_slot` is hit only in the
-  small build.
-- `make soak` passed on this release's RTL with the testbench before its stream and
-  drain checks were added. Those checks have run only in `make test-top`.
+- `make coverage`, `make soak` and `make gate` have not been run on this release's RTL.
+  On the RTL before it, `make coverage` found 99.9% of lines and of branches with all 48
+  cover points of that release hit, `make soak` passed seeds 11, 23, 37 and 41 in both
+  builds, and `make gate` passed on the small build. CI checks the unit tests' coverage
+  of this release's RTL (see Verification, section Coverage).
 - The egress progress proof is bounded (depth 18). The other proofs are unbounded.
 - No mutant is waived. m017 (an extra loop step whose index truncates to entry 0) and
   m021 survive their tests and are proved equivalent by Yosys scripts in
