@@ -1488,17 +1488,16 @@ that revision, so that a release's new code gets deliberate test bugs of its own
      - New, drawn with ``DRAW_SINCE=56026f9`` from the lines changed since that
        revision
 
-The table holds 33 rows. On this release's RTL only the rows of the verifier and the
-correlator and m035 have been run, 11 in all. m023 to m027, m031 to m034 and m036 were
-killed by the small build. m035 survived ``make test-matcher`` in both builds, so that
-run failed. m035 shifts each term of the count of a transfer's short events one place,
-so only counter 8 (short-string events) goes wrong, and the matcher testbench of that
-run did not check the count that the matcher sends to control. The top-level tests
-compare counter 8 with the model exactly, but a mutant runs only against its unit's
-test. The other 22 rows
-were last run in a CI run on the RTL before this release's correlator change, in which
-every row then in the table was killed or proved equivalent (29 killed, m017 and m021
-proved, none waived, of 31).
+The table holds 33 rows. Before the CI run of this release, the rows of the verifier and
+the correlator and m035 were run on this release's RTL, 11 in all, and m023 to m027 and
+m031 to m036 were killed by the small build. m035 shifts each term of the count of a
+transfer's short events one place, so only counter 8 (short-string events) goes wrong.
+It survived at first, because the matcher testbench did not check the counts that the
+matcher sends to control. The testbench now adds up the short-event and candidate
+counts and compares them with the events and candidates it received at the end of every
+drain, and m035 is killed by the small build. The other 22 rows were last run in the CI
+run of the previous release, in which every row then in the table was killed or proved
+equivalent (29 killed, m017 and m021 proved, none waived, of 31).
 
 Continuous integration
 ----------------------
@@ -1582,6 +1581,3 @@ Known gaps
   passed ``make test-correlator``.
 - ``c_short_transfer_one_group`` can be hit only in the small build, because a
   transfer holds at most one event of each short entry and a group has four entries.
-- m035 survived ``make test-matcher`` in the only mutant run on this release's RTL,
-  whose matcher testbench did not check the short-event count that the matcher sends to
-  counter 8 (see Mutants).
