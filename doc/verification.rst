@@ -205,11 +205,17 @@ top-level part has not been run since that change.
 ``thr_top`` holds only instances and assignments and has no points, so the report names
 it and leaves it out.
 
-The bind files of this release declare 58 cover points. The ten added with the carried
-bounds and rule lists (two in ``thr_verifier_compare``, three in ``thr_matcher`` and
-five in ``thr_correlator``) have no hit recorded in any coverage run yet, and the line
-and branch figures above do not include the new and changed lines of the matcher,
-verifier and correlator.
+The bind files of this release declare 57 cover points, nine of them added with the
+carried bounds and rule lists (two in ``thr_verifier_compare``, three in
+``thr_matcher`` and four in ``thr_correlator``). A run of ``.ci/run`` on a clean clone
+of this release, whose coverage check judges the unit tests only, found 100% of the
+1,519 lines and 99.5% of the 2,662 branches of the RTL (the correlator 97.1%, 402 of
+414), and it hit every cover point but one. That point, a confirmed event with a string
+ID at or above ``BLOOM_STRINGS``, could never be hit. The correlator testbench sends
+such events only with assertions off, because the filter's input assertion
+``a_bloom_ids`` forbids them, and Verilator turns cover properties off with the
+assertions. The point was removed, and the testbench counts those events itself and
+requires at least 60.
 
 Cover points
 ------------
@@ -319,10 +325,6 @@ bind file but missing from the data fails the report, as does a point with no hi
    * - ``c_list_empty``
      - ``thr_correlator``
      - A confirmed event names a rule list of 0 words
-   * - ``c_string_id_outside_bloom``
-     - ``thr_correlator``
-     - A confirmed event names a string ID at or above ``BLOOM_STRINGS`` (3,072, small
-       build 768)
    * - ``c_event_outside_bounds``
      - ``thr_correlator``
      - A confirmed event ends outside the [``LO``, ``HI``] that it carries
@@ -810,7 +812,7 @@ title that ``make test-flow`` prints for them.
        class check
      - ``make test-correlator``, top-level ``rules_basic``
      - ``c_strings_overlapping``, ``c_string_repeated_in_beat``,
-       ``c_string_id_outside_bloom``, ``c_verdict_overflow``
+       ``c_verdict_overflow``
    * - Tables load through the indirect access into the shadow bank while traffic runs,
        and refused commands change nothing
      - Top-level ``table_access`` (19 words, selector 0x40 refused), ``swap_traffic``,
@@ -1566,9 +1568,10 @@ Known gaps
 - The flow manager testbench zeroes bytes 44 to 55 (the tail hit vector and its stamp)
   before it compares a context image. Only the top-level context image check compares
   them.
-- ``make coverage``, ``make soak`` and ``make gate`` have not been run on this release's
-  RTL. The figures under Coverage are of the RTL before the correlator sizing change,
-  and the ten new cover points have no recorded hit.
+- ``make coverage`` and ``make soak`` have not been run on this release's RTL. The
+  figures under Coverage, except the unit-test figures of this release's CI check, are
+  of the RTL before the correlator sizing change. ``make gate`` passed on this release's
+  small build.
 - With a one-byte short table, the scoreboard bank (rule ID mod 32) with the most
   updates takes about 2.1 times the mean. With the random table of seed 5 the
   correlator testbench ran at that bank's limit, 4.06 cycles per packet at 128-byte

@@ -18,7 +18,6 @@ module thr_correlator_cover
   logic short_one_group;
   logic list_wraps;
   logic list_empty;
-  logic foreign_id;
   logic bounds_exceeded;
 
   // Find two confirmed strings of one cycle that end one to three bytes apart. Every
@@ -71,20 +70,17 @@ module thr_correlator_cover
   c_short_transfer_one_group :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_short_push && short_one_group);
 
-  // Find lists that run past the last rule-list word, empty lists, IDs outside the Bloom
-  // classes and events beyond the bounds they carry
+  // Find lists that run past the last rule-list word, empty lists and events beyond the
+  // bounds they carry
   always_comb begin
     list_wraps      = 1'b0;
     list_empty      = 1'b0;
-    foreign_id      = 1'b0;
     bounds_exceeded = 1'b0;
     for (int a = 0; a < VERIFIED_EVENTS_PER_BEAT; a++) begin
       if (i_beat.valid[a]) begin
         list_wraps = list_wraps || 32'(i_beat.events[a].event_data.list.pointer)
             + 32'(i_beat.events[a].event_data.list.count) > RULE_LIST_WORDS;
         list_empty = list_empty || i_beat.events[a].event_data.list.count == '0;
-        foreign_id = foreign_id
-            || 32'(i_beat.events[a].event_data.string_id) >= BLOOM_CLASSES * CLASS_STRINGS;
         bounds_exceeded = bounds_exceeded
             || i_beat.events[a].event_data.end_pos < i_beat.events[a].bounds.lo
             || i_beat.events[a].event_data.end_pos > i_beat.events[a].bounds.hi;
@@ -103,9 +99,6 @@ module thr_correlator_cover
 
   c_list_empty :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_events && list_empty);
-
-  c_string_id_outside_bloom :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_events && foreign_id);
 
   c_event_outside_bounds :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_events && bounds_exceeded);

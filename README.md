@@ -406,7 +406,7 @@ class vectors of the groups.
 ## Gate level
 
 `make gate` passed on this release's small build. `rules_basic` at seed 1 passed
-(116,509 cycles) with the parser, classifier, flow manager, egress and control as
+(123,337 cycles) with the parser, classifier, flow manager, egress and control as
 netlists of `make synth` and the matcher, verifier and correlator in RTL, and the five
 netlists, started from X in Icarus, left reset with every control output known. The
 large build and the other three units have not been run at gate level.
@@ -463,11 +463,12 @@ large build and the other three units have not been run at gate level.
   routing for lack of time. The classifier and the matcher stop in the flow's synthesis
   on its 4,096-bit memory limit, and the correlator and the flow manager at the macro
   input check (see Layout). This release is therefore not version 1.0.
-- `make coverage`, `make soak` and `make gate` have not been run on this release's RTL.
-  On the RTL before it, `make coverage` found 99.9% of lines and of branches with all 48
-  cover points of that release hit, `make soak` passed seeds 11, 23, 37 and 41 in both
-  builds, and `make gate` passed on the small build. CI checks the unit tests' coverage
-  of this release's RTL (see Verification, section Coverage).
+- `make coverage` and `make soak` have not been run on this release's RTL. On the RTL
+  before it, `make coverage` found 99.9% of lines and of branches with all 48 cover
+  points of that release hit, and `make soak` passed seeds 11, 23, 37 and 41 in both
+  builds. On this release's RTL, CI's check of the unit tests found 100% of lines and
+  99.5% of branches (the correlator 97.1%) with every cover point hit (see
+  Verification, section Coverage).
 - The egress progress proof is bounded (depth 18). The other proofs are unbounded.
 - No mutant is waived. m017 (an extra loop step whose index truncates to entry 0) and
   m021 survive their tests and are proved equivalent by Yosys scripts in
