@@ -381,8 +381,9 @@ are numbered R1 to R7.
    * - R5. The measured results mixed runs on three versions of the RTL.
      - Figures not of the release
      - Every figure of a release is measured on that release's RTL.
-     - Not yet met. The README's Synthesis section holds the large classifier and the
-       large matcher from earlier runs, and the control layouts are of the RTL before
+     - Not yet met. The README's Synthesis section holds the large parser, classifier,
+       flow manager and egress and the whole small build from earlier runs, and the
+       control layouts are of the RTL before
        the 19-word table bus. ``make coverage`` and ``make soak`` have not been run on
        this release's RTL.
    * - R6. A layout run longer than three hours is ended.

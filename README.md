@@ -195,19 +195,20 @@ sequential sweep and choice passes, because the default script had not finished 
 large correlator after 5,400 s.
 
 The verifier, matcher, correlator and control units changed in this release, and their
-figures come from `make synth` runs on this release's RTL, except the large matcher's,
-which was not rerun. The parser, classifier, flow manager and egress did not change, and
-their figures come from runs on the RTL before this release. The large classifier's run
-did not record hold slack. The whole small build was not rerun on this release's RTL,
-and the whole large build, about twice the cells of the small one, has never been run,
-so both builds are timed unit by unit.
+figures come from `make synth` runs on this release's RTL. So do the small parser,
+classifier, flow manager and egress, whose figures came out as in the release before.
+The large parser, classifier, flow manager and egress did not change, and their figures
+come from runs on the RTL before this release. The large classifier's run did not
+record hold slack. The whole small build was not rerun on this release's RTL, and the
+whole large build, about twice the cells of the small one, has never been run, so both
+builds are timed unit by unit.
 
 | Build | Unit | Cells | Macros | Worst setup slack | Worst hold slack |
 | --- | --- | ---: | --- | ---: | ---: |
 | large | parser | 50,605 | 7 fakeregfile_32x46 | +537.1 ps | +48.4 ps |
 | large | classifier | 348,557 | 7 fakeram7_128x64, 2 fakeram7_64x21, 4 fakeregfile_64x64 | +1,130 ps | not recorded |
 | large | flow | 175,836 | 64 fakeregfile_128x64, 8 fakeregfile_64x64 | +254.2 ps | +48.5 ps |
-| large | matcher, RTL before this release | 1,542,075 | 768 fakeram7_256x32 | +50.5 ps | +75.4 ps |
+| large | matcher | 1,583,298 | 768 fakeram7_256x32 | +50.5 ps | +75.4 ps |
 | large | verifier | 333,290 | 240 fakeram7_128x64, 120 fakeram7_256x256, 128 fakeram7_256x32, 37 fakeregfile_64x64 | +696.8 ps | +47.3 ps |
 | large | correlator | 1,085,900 | 288 fakeregfile_128x64, 24 fakeregfile_32x46 | +246.0 ps | +47.8 ps |
 | large | egress | 10,789 | 44 fakeregfile_128x64 | +682.9 ps | +68.0 ps |
@@ -227,8 +228,7 @@ entry, so the rule correlator no longer holds a bounds table for every filter po
 a string table for every expander. The table compares `make synth` before and after the
 change for every unit it touched. The figures before come from `make synth` on the RTL
 before this release, and their SRAM bits and macro area are computed from the macro
-counts with the macros' LEF sizes, as `make synth` does. The large matcher was not
-rerun. Each verifier lane keeps its own copy of the signature store, so the bounds and
+counts with the macros' LEF sizes, as `make synth` does. Each verifier lane keeps its own copy of the signature store, so the bounds and
 list of an entry are held once per lane (each lane must accept a candidate every cycle),
 and every correlator table is held once per bank. The large correlator has more cells
 because its walk has twice the expanders, list banks and queue depth.
@@ -237,6 +237,7 @@ because its walk has twice the expanders, list banks and queue depth.
 | --- | --- | --- | --- | --- | --- | --- |
 | large | verifier | 266,873, 333,290 | 8,736,768, 11,030,528 | 0.378, 0.475 mm2 | 240 fakeram7_128x64, 80 fakeram7_256x256, 168 fakeram7_256x32, 37 fakeregfile_64x64 | 240 fakeram7_128x64, 120 fakeram7_256x256, 128 fakeram7_256x32, 37 fakeregfile_64x64 |
 | large | correlator | 800,586, 1,085,900 | 12,010,752, 2,394,624 | 0.412, 0.083 mm2 | 1,464 fakeregfile_128x64, 12 fakeregfile_32x46 | 288 fakeregfile_128x64, 24 fakeregfile_32x46 |
+| large | matcher | 1,542,075, 1,583,298 | 6,291,456, 6,291,456 | 0.270, 0.270 mm2 | 768 fakeram7_256x32 | 768 fakeram7_256x32 |
 | small | matcher | 708,792, 714,456 | 1,032,192, 1,032,192 | 0.047, 0.047 mm2 | 768 fakeram7_64x21 | 768 fakeram7_64x21 |
 | small | verifier | 167,775, 196,834 | 1,059,584, 1,251,584 | 0.048, 0.056 mm2 | 110 fakeram7_128x64, 60 fakeram7_64x21, 19 fakeregfile_64x64 | 140 fakeram7_128x64, 20 fakeram7_64x21, 19 fakeregfile_64x64 |
 | small | correlator | 259,448, 258,238 | 2,089,600, 606,016 | 0.078, 0.027 mm2 | 222 fakeregfile_128x64, 6 fakeregfile_32x46, 64 fakeregfile_64x64 | 40 fakeregfile_128x64, 11 fakeregfile_32x46, 64 fakeregfile_64x64 |
@@ -443,10 +444,9 @@ large build and the other three units have not been run at gate level.
 - The flow manager cannot be laid out whole, because its tail and context arrays take
   782 macro input pins from its ports in the small build (Design review, section Closure findings, L2). The large
   flow lookup, which stands in for the unit, is too large for one run.
-- The whole large build has never been synthesized, and neither the whole small build
-  nor the large matcher was synthesized on this release's RTL. Every unit of both builds
-  meets 425 MHz on its own in `make synth`, the large matcher on the RTL before this
-  release (see Synthesis).
+- The whole large build has never been synthesized, and the whole small build was not
+  synthesized on this release's RTL. Every unit of both builds meets 425 MHz on its own
+  in `make synth` (see Synthesis).
 - The rule correlator's event filter drops events whose string ID is not below 3,072
   (768). No simulation can show that drop, because the filter's per-string state for
   such an ID already suppresses the event, so a fault that removes the drop passes the
