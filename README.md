@@ -292,36 +292,49 @@ port timing holds only if the chip clocks every flop on its ports within that ra
 that corner. The CTS stage repairs setup only, and hold is repaired after global routing
 on routed parasitics, because the placement estimate of the clock wires put the RAM
 clock pins about 200 ps late and hold repair ran out of buffers. The clock tree places
-a buffer every 100 um and gives at most two RAM clock pins a leaf buffer. Units with RAM
-macros repair hold after global routing to a 30 ps margin, because on the small egress
-paths into the RAMs that the repair had cleared came out of detailed routing at -22 ps
-at the fast corner. With the margin the small egress still missed by 4.4 ps.
+a buffer every 100 um and gives at most two RAM clock pins a leaf buffer, so most RAMs
+get a leaf buffer of their own.
 
-These runs passed on this release's RTL:
+Routed wires come out faster than their global-route estimate, so a RAM input whose hold
+the repair after global routing has just cleared can lose it in detailed routing (on
+the small egress, -22.0 ps with no margin and -4.4 ps with a 30 ps margin). Units with
+RAM macros therefore repair hold to 30 ps on every endpoint and then, in
+`syn/pnr_grt.tcl`, to 70 ps on the RAM input pins alone. The hold repair may add buffers
+up to 60% of the instances, against the stock flow's 20%. On the small egress the worst
+RAM input lost 55 ps in detailed routing in a run repaired to 70 ps, and ended at
++22 ps.
+
+These runs passed:
 
 | Build | Unit | Cells | Area | Macros | WC setup | WC hold | BC setup | BC hold | DRC | Port sinks WC | Port sinks BC | Run time |
 | --- | --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- | --- | ---: |
+| small | parser | 48,976 | 7,279 um2 | 4 | +419.9 ps | +84.1 ps | +676.8 ps | +33.2 ps | 0 | 282.1 to 326.7 ps | 156.1 to 186.8 ps | 49 min |
+| small | egress | 22,101 | 9,485 um2 | 28 | +516.6 ps | +91.4 ps | +728.8 ps | +35.4 ps | 0 | 247.1 to 302.1 ps | 140.2 to 178.3 ps | 25 min |
 | small | control | 17,817 | 2,535 um2 | 0 | +599.5 ps | +74.8 ps | +744.1 ps | +37.8 ps | 0 | 164.3 to 181.0 ps | 79.4 to 92.7 ps | 108 min |
 | large | control | 18,256 | 2,551 um2 | 0 | +583.1 ps | +74.8 ps | +772.5 ps | +37.7 ps | 0 | 160.7 to 180.3 ps | 76.9 to 92.3 ps | 117 min |
 
 The run time is the wall time of `make pnr` on a machine shared with other layouts and
-builds. Cells and area are those of the routed block, with the cells the flow adds.
+builds. Cells and area are those of the routed block, with the cells the flow adds. The
+parser and egress runs took the RTL before this release. Their sources did not change,
+and `make synth` of both on this release's RTL gives the same cells and slack. The
+control runs are of the RTL before this release too, whose table bus had 18 data words
+instead of 19, so they must be run again.
 
-These runs did not pass:
+This run did not pass:
 
 | Build | Unit | Cells in `make synth` | Furthest stage | Why it stopped |
 | --- | --- | ---: | --- | --- |
-| small | egress | 6,688 | Timing of the routed block | Both runs routed every net with no DRC violation (72 minutes of detailed routing, 12.4 GB) and held setup at both corners and hold at WC. The first, without a hold margin, left -22.0 ps of hold at BC on paths from the packet buffer's write pointer into the write address of its RAM. The second, rerun from global routing with the 30 ps margin, left -4.4 ps at BC on four write-data pins of the same RAM, whose leaf clock buffer adds 95 ps (WC +521.7 ps setup and +81.4 ps hold, BC +729.0 ps setup, 21,651 cells, 9,452 um2, port sinks 247.0 to 305.8 ps at WC and 140.0 to 181.2 ps at BC). |
-| small | verifier_store | 16,459 | Hold repair after global routing | Global routing had no overflow with a 4 um halo at 30% utilization. The clock tree reaches the 85 RAM clock pins through leaf buffers on long wires around the macros (461.7 um of wire a sink, against 165.5 um for the flops), and 2,417 RAM write pins failed hold by up to 227.5 ps (-225.5 ns in total). The repair gained about 17 ps of total slack a buffer, so it would have needed over 13,000 buffers, and the run was ended. A tree built with the tool's default buffer distance gave -211.4 ps (-246.7 ns). |
-| small | parser | 42,428 | Global routing | Clock tree synthesis passed (port sinks 372.5 to 514.9 ps at WC) and global routing had no overflow. The run was ended before detailed routing, which at about 30,000 cells an hour and 14 GB could not have finished in the time left beside the other runs. |
+| small | verifier_store | 16,459 | Hold repair after global routing | Run on the RTL before this release, without the RAM input repair. The clock tree reaches the 85 RAM clock pins through leaf buffers on long wires around the macros (461.7 um of wire a sink, against 165.5 um for the flops), and 2,417 RAM write pins failed hold by up to 227.5 ps. The repair gained about 17 ps of total slack a buffer, so it would have needed over 13,000 buffers, and the run was ended. |
 
-The flow's synthesis stops on the classifier of both builds and on the small matcher
-(the large matcher was not tried), because Yosys infers their arrays of flops as
-memories above the flow's limit of 4,096 bits
-(`SYNTH_MEMORY_MAX_BITS`). The whole correlator and the flow manager stop at the macro
-input check, with 208 and 782 RAM input pins reached from input ports in the small
-build. Detailed routing of units with RAM macros needs 11 to 14 GB, so at most one such
-run may be in detailed routing at a time.
+The flow's synthesis stops on arrays of flops that Yosys infers as memories above the
+flow's limit of 4,096 bits (`SYNTH_MEMORY_MAX_BITS`) unless the unit has a limit of its
+own. `syn/config.mk` gives one to the classifier, which compares every entry of its
+table banks each cycle (6,656 bits in the small build and 30,720 in the large one), and
+to the small matcher, whose tail FIFO and tail slots (8,064 bits) are too shallow for a
+RAM macro. The flow manager stops at the macro input check, with 782 RAM input pins
+reached from its input ports in the small build. The correlator no longer does, but it
+is too large for one run. Detailed routing of units with RAM macros needs 11 to 15 GB,
+so at most one such run may be in detailed routing at a time.
 
 ### Blocks of the large units
 
@@ -340,18 +353,20 @@ make synth SYNTH_RTL=build/pnrprep/rtl SYNTH_UNITS=correlator_rules_block SYNTH_
 make pnr PNR_BUILDS=large PNR_UNITS=correlator_rules_block
 ```
 
-All figures below are from `make synth` on this release's RTL. Only the small verifier
-store has been through the layout flow, which it did not pass (see above). No macro input
-pin of a listed block is reached from an input port.
+The verifier and correlator blocks below come from `make synth` on this release's RTL,
+and the flow lookup, whose RTL did not change, from a run on the RTL before it. Only the
+small verifier store has been through the layout flow, on the RTL before this release,
+and it did not pass (see above). No macro input pin of a listed block is reached from an
+input port.
 
 | Build | Block | Cells | Macros | Worst setup slack | Worst hold slack | Status |
 | --- | --- | ---: | --- | ---: | ---: | --- |
-| large | verifier_store | 25,809 | 60 fakeram7_128x64, 20 fakeram7_256x256, 30 fakeram7_256x32 | +1,222.8 ps | +54.9 ps | ready |
-| small | verifier_store | 16,459 | 55 fakeram7_128x64, 30 fakeram7_64x21 | +1,238.8 ps | +47.9 ps | laid out, fails hold (see above) |
-| large | verifier_lane_block | 66,858 | 60 fakeram7_128x64, 20 fakeram7_256x256, 42 fakeram7_256x32 | +804.1 ps | +54.9 ps | above the cell aim |
-| small | verifier_lane_block | 76,621 | 55 fakeram7_128x64, 30 fakeram7_64x21 | +792.1 ps | +47.9 ps | above the cell aim |
-| large | correlator_rules_block | 67,961 | 32 fakeregfile_128x64 | +968.7 ps | +55.9 ps | above the cell aim |
-| small | correlator_rules_block | 39,475 | 16 fakeregfile_64x64 | +1,076.3 ps | +55.9 ps | ready |
+| large | verifier_store | 30,634 | 60 fakeram7_128x64, 30 fakeram7_256x256, 20 fakeram7_256x32 | +1,222.8 ps | +54.8 ps | ready |
+| small | verifier_store | 19,158 | 70 fakeram7_128x64, 10 fakeram7_64x21 | +1,236.8 ps | +47.9 ps | laid out on the RTL before this release, failed hold (see above) |
+| large | verifier_lane_block | 84,016 | 60 fakeram7_128x64, 30 fakeram7_256x256, 32 fakeram7_256x32 | +759.0 ps | +54.9 ps | above the cell aim |
+| small | verifier_lane_block | 90,989 | 70 fakeram7_128x64, 10 fakeram7_64x21 | +776.8 ps | +47.9 ps | above the cell aim |
+| large | correlator_rules_block | 152,827 | 32 fakeregfile_128x64 | +566.7 ps | +55.9 ps | above the cell aim |
+| small | correlator_rules_block | 44,254 | 16 fakeregfile_64x64 | +900.9 ps | +55.9 ps | ready |
 | large | flow_lookup | 121,823 | none | +485.9 ps | +76.0 ps | too large |
 | small | flow_lookup | 30,449 | none | +406.4 ps | +76.1 ps | ready |
 
@@ -365,14 +380,14 @@ but it is above the 50,000-cell aim, and in the small build its displacement and
 tables are flops (about 5,000).
 
 **Correlator rule group** (`correlator_rules_block`). The run holds column 0 of the four
-rule groups: the 16 lane queues, the bank pick, and eight rule-table and scoreboard banks
-with their fire FIFOs. The other columns differ only in the column number of the rule ID.
+rule groups: the 32 (16) lane queues with their packet tags, the bank pick, and eight
+rule-table and scoreboard banks with their fire FIFOs and packet totals. The other columns differ only in the column number of the rule ID.
 The wrapper registers the rule-table read (enable, bank and address), which the
 correlator decodes from its latched table command and which reaches the read ports of the
 rule tables. The run leaves out the short-event queues, the event filter, the walker with
-its string and rule-list RAMs, and the verdict builder. The walker is a single instance
-and is not prepared. In the large build the group is above the cell aim, because each
-bank holds 128 rules in flops for its live bits.
+its rule-list RAMs, and the verdict builder. The walker is a single instance and is not
+prepared. In the large build the group is above the cell aim, because each bank holds 128
+rules in flops for its live bits and its 32 lane queues are 16 deep.
 
 **Flow lookup** (`flow_lookup`). The flow manager has no repeated submodule. The run
 holds the context cache's tags with their pipelined CAM, the clock replacement and the
