@@ -470,14 +470,15 @@ large build and the other three units have not been run at gate level.
   unit in the interface specification (section Combinational port paths) were taken from
   the netlists before this release, whose table bus had 18 data words, and have not been
   taken again.
-- `make pnr` has passed on the two control units only. No unit with RAM macros has
-  passed. The small egress routed cleanly and missed hold at the fast corner by 22.0 ps,
-  and by 4.4 ps on four RAM write pins when rerun with a 30 ps hold margin. The small verifier store
-  fails hold by 227.5 ps into its RAM write pins, because the clock tree reaches the
-  RAMs through leaf buffers on long wires. The small parser was ended before detailed
-  routing for lack of time. The classifier and the matcher stop in the flow's synthesis
-  on its 4,096-bit memory limit, and the correlator and the flow manager at the macro
-  input check (see Layout). This release is therefore not version 1.0.
+- `make pnr` has passed on the small parser and egress, the first units with RAM macros
+  to pass, and on both control units, all on the RTL before this release. The control
+  runs must be repeated, because the table bus grew from 18 to 19 data words. No other
+  unit or block has passed: the small verifier store failed hold before the RAM input
+  repair and has not been run with it, and the classifier, the large parser and egress,
+  the matcher, verifier and correlator blocks and the flow manager have not been laid
+  out. The matcher has no offset-group block and the classifier no class-group block
+  yet, and the flow manager's arrays take 782 RAM input pins from its ports in the
+  small build (see Layout). This release is therefore not version 1.0.
 - `make coverage` and `make soak` have not been run on this release's RTL. On the RTL
   before it, `make coverage` found 99.9% of lines and of branches with all 48 cover
   points of that release hit, and `make soak` passed seeds 11, 23, 37 and 41 in both
@@ -496,6 +497,12 @@ large build and the other three units have not been run at gate level.
   because reaching 2^32 events at the top level takes too long.
 - The top-level test `verdict_fifo_full` does not fill the verdict FIFO. Only the egress
   testbench reaches a full verdict FIFO (`c_verdict_fifo_full`).
+- Some RTL blocks are written twice where one shared function or module would serve:
+  the leading-ones count of the correlator's short queue and walker
+  (`thr_correlator_short.sv` and `thr_correlator_walker.sv`), the RAM wrappers' shape
+  pick, the classifier's compare modules, and the staged write with a direct path in the
+  egress and the parser. They were not folded, so that the figures of this release stay
+  those of its measured RTL.
 - The pipeline Murphi model runs at a reduced size. Flow context protocol lists what it
   leaves out.
 - Yosys's check pass does not finish on the flattened design in CI time, so `elab`
