@@ -443,8 +443,13 @@ numbered S1 to S3, E1, E2 and T1.
        frame, and their rule lists need 4,640 words, about 72 cycles per beat at eight
        words a cycle.
      - Throughput, below 4% of line rate
-     - None beyond the rule-list walk of R9, which is not wide enough for this case. It
-       stays a listed known failure.
+     - None beyond the walk of R9, and it stays a listed known failure. The banks do not
+       decide it. In the large build a 256-byte frame confirms 2,828 strings, whose lists
+       need 5,399 rule-list words and 10,218 scoreboard updates, at most 169 words and
+       346 updates on one bank, while the packet takes 1,060.5 cycles. That is exactly
+       three cycles per event on each of the eight Bloom expanders (353.5 events each).
+       No single bound explains the 128 and 1,500-byte figures, and in the small build
+       the 256 and 1,500-byte figures match the verifier's 24 cycles per beat.
      - Top-level ``review_all_hits_distinct`` (``make test-top``, seed 1): 0.82%, 2.50%
        and 3.39% of line rate on 256, 128 and 1,500-byte frames in the large build, and
        4.59%, 2.81% and 4.47% in the small one, which misses at 128 bytes.

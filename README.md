@@ -445,8 +445,11 @@ large build and the other three units have not been run at gate level.
 - When every offset starts its own prefix group of four or five nested strings, the
   rule correlator walks the rule lists of thousands of distinct strings a packet
   (`review_all_hits_distinct`, down to 0.82% of line rate in the large build and 2.81%
-  in the small one, with the walk of this release). Meeting the target needs a still
-  wider rule-list walk (Design review, section Review of the closure changes, E1).
+  in the small one). The rule-list and scoreboard banks do not decide it: on a 256-byte
+  frame of the large build the busiest banks take 169 words and 346 updates, against the
+  1,060.5 cycles the packet takes, which is three cycles per event on each of the eight
+  Bloom expanders. The other frame sizes are not explained by any one bound (Design
+  review, section Review of the closure changes, E1).
 - The throughput targets assume the rule lists of full tables and fewer than one fired
   rule per cycle. Longer lists on one-byte strings, or traffic that fires more rules,
   can fall below line rate. Neither case is measured.
