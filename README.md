@@ -293,28 +293,37 @@ that corner. The CTS stage repairs setup only, and hold is repaired after global
 on routed parasitics, because the placement estimate of the clock wires put the RAM
 clock pins about 200 ps late and hold repair ran out of buffers. The clock tree places
 a buffer every 100 um and gives at most two RAM clock pins a leaf buffer, so most RAMs
-get a leaf buffer of their own.
+get a leaf buffer of their own. The RAM macros' models give no insertion delay, so the
+tool balances the RAM and flop trees on their mean latency. One tree for both
+(`-no_insertion_delay`) took the worst hold before repair on the small egress from
+-14.0 ps to -99.1 ps, and `-balance_levels` changed nothing.
 
 Routed wires come out faster than their global-route estimate, so a RAM input whose hold
 the repair after global routing has just cleared can lose it in detailed routing (on
 the small egress, -22.0 ps with no margin and -4.4 ps with a 30 ps margin). Units with
 RAM macros therefore repair hold to 30 ps on every endpoint and then, in
 `syn/pnr_grt.tcl`, to 70 ps on the RAM input pins alone. The hold repair may add buffers
-up to 60% of the instances, against the stock flow's 20%. On the small egress the worst
-RAM input lost 55 ps in detailed routing in a run repaired to 70 ps, and ended at
-+22 ps.
+up to 60% of the instances, against the stock flow's 20%, through the flow's hook before
+global routing. `syn/pnr_grt.tcl` calls the resizer's internal `rsz::repair_hold_pin`
+after the stock repair, which sets the resizer up, and an OpenROAD update can change
+that command. On the small egress the worst RAM input lost 55 ps in detailed routing,
+44 ps in its data path and 11 ps in clock skew. A margin of 70 ps on every endpoint
+would take 2,005 hold buffers on the egress and over 11,000 on the parser, where the
+RAM inputs alone took 450 and 496.
 
 These runs passed:
 
 | Build | Unit | Cells | Area | Macros | WC setup | WC hold | BC setup | BC hold | DRC | Port sinks WC | Port sinks BC | Run time |
 | --- | --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- | --- | ---: |
-| small | parser | 48,976 | 7,279 um2 | 4 | +419.9 ps | +84.1 ps | +676.8 ps | +33.2 ps | 0 | 282.1 to 326.7 ps | 156.1 to 186.8 ps | 49 min |
-| small | egress | 22,101 | 9,485 um2 | 28 | +516.6 ps | +91.4 ps | +728.8 ps | +35.4 ps | 0 | 247.1 to 302.1 ps | 140.2 to 178.3 ps | 25 min |
+| small | parser | 48,976 | 7,279 um2 | 4 | +419.9 ps | +84.1 ps | +676.8 ps | +33.2 ps | 0 | 282.1 to 326.7 ps | 156.1 to 186.8 ps | 68 min |
+| small | egress | 22,101 | 9,485 um2 | 28 | +516.6 ps | +91.4 ps | +728.8 ps | +35.4 ps | 0 | 247.1 to 302.1 ps | 140.2 to 178.3 ps | 28 min |
 | small | control | 17,817 | 2,535 um2 | 0 | +599.5 ps | +74.8 ps | +744.1 ps | +37.8 ps | 0 | 164.3 to 181.0 ps | 79.4 to 92.7 ps | 108 min |
 | large | control | 18,256 | 2,551 um2 | 0 | +583.1 ps | +74.8 ps | +772.5 ps | +37.7 ps | 0 | 160.7 to 180.3 ps | 76.9 to 92.3 ps | 117 min |
 
 The run time is the wall time of `make pnr` on a machine shared with other layouts and
-builds. Cells and area are those of the routed block, with the cells the flow adds. The
+builds. The parser and egress were run in stages, the egress again from global routing
+on the same placement and clock tree, and their run time is the sum of the flow's stage
+times. Cells and area are those of the routed block, with the cells the flow adds. The
 parser and egress runs took the RTL before this release. Their sources did not change,
 and `make synth` of both on this release's RTL gives the same cells and slack. The
 control runs are of the RTL before this release too, whose table bus had 18 data words
@@ -331,10 +340,13 @@ flow's limit of 4,096 bits (`SYNTH_MEMORY_MAX_BITS`) unless the unit has a limit
 own. `syn/config.mk` gives one to the classifier, which compares every entry of its
 table banks each cycle (6,656 bits in the small build and 30,720 in the large one), and
 to the small matcher, whose tail FIFO and tail slots (8,064 bits) are too shallow for a
-RAM macro. The flow manager stops at the macro input check, with 782 RAM input pins
+RAM macro. With these limits the flow's synthesis of the small classifier finishes
+(98,951 cells), and the large classifier and the small matcher pass the memory check,
+after which their runs were ended. The flow manager stops at the macro input check, with 782 RAM input pins
 reached from its input ports in the small build. The correlator no longer does, but it
-is too large for one run. Detailed routing of units with RAM macros needs 11 to 15 GB,
-so at most one such run may be in detailed routing at a time.
+is too large for one run. Detailed routing of units with RAM macros needs 11 to 16 GB
+(15.5 GB for the small parser), so at most one such run may be in detailed routing at a
+time.
 
 ### Blocks of the large units
 
