@@ -210,12 +210,12 @@ carried bounds and rule lists (two in ``thr_verifier_compare``, three in
 ``thr_matcher`` and four in ``thr_correlator``). A run of ``.ci/run`` on a clean clone
 of this release, whose coverage check judges the unit tests only, found 100% of the
 1,519 lines and 99.5% of the 2,662 branches of the RTL (the correlator 97.1%, 402 of
-414), and it hit every cover point but one. That point, a confirmed event with a string
-ID at or above ``BLOOM_STRINGS``, could never be hit. The correlator testbench sends
-such events only with assertions off, because the filter's input assertion
-``a_bloom_ids`` forbids them, and Verilator turns cover properties off with the
-assertions. The point was removed, and the testbench counts those events itself and
-requires at least 60.
+414), and it hit every cover point. A first run had missed one more point, a confirmed
+event with a string ID at or above ``BLOOM_STRINGS``, which could never be hit. The
+correlator testbench sends such events only with assertions off, because the filter's
+input assertion ``a_bloom_ids`` forbids them, and Verilator turns cover properties off
+with the assertions. The point was removed, and the testbench counts those events
+itself and requires at least 60.
 
 Cover points
 ------------

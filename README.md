@@ -105,7 +105,10 @@ make coverage-units-report
 ```
 
 CI builds the unit tests with coverage, and the coverage check judges their data once
-`test` has ended. The top-level tests with coverage do not fit in CI's half hour, so they
+`test` has ended. A run of `.ci/run` on a clean clone of this release passed all six
+checks in 27 min 23 s, beside a layout in detailed routing and a synthesis run (lint
+13 min 16 s, elab 10 min 48 s, test 22 min 00 s, coverage 2 s, formal 14 min 41 s and
+mutants 27 min 21 s). The top-level tests with coverage do not fit in CI's half hour, so they
 run only in `make coverage`, outside CI.
 
 | Target | What it does |
@@ -199,9 +202,9 @@ figures come from `make synth` runs on this release's RTL. So do the small parse
 classifier, flow manager and egress, whose figures came out as in the release before.
 The large parser, classifier, flow manager and egress did not change, and their figures
 come from runs on the RTL before this release. The large classifier's run did not
-record hold slack. The whole small build was not rerun on this release's RTL, and the
-whole large build, about twice the cells of the small one, has never been run, so both
-builds are timed unit by unit.
+record hold slack. The whole small build was run on this release's RTL. The whole large
+build, about twice the cells of the small one, has never been run, so the large build
+is timed unit by unit.
 
 | Build | Unit | Cells | Macros | Worst setup slack | Worst hold slack |
 | --- | --- | ---: | --- | ---: | ---: |
@@ -221,7 +224,7 @@ builds are timed unit by unit.
 | small | correlator | 258,238 | 40 fakeregfile_128x64, 64 fakeregfile_64x64, 11 fakeregfile_32x46 | +399.8 ps | +47.8 ps |
 | small | egress | 6,688 | 28 fakeregfile_128x64 | +772.0 ps | +68.0 ps |
 | small | control | 14,313 | none | +1,107.4 ps | +75.4 ps |
-| small | whole build, RTL before this release | 1,527,729 | 111 fakeram7_128x64, 837 fakeram7_64x21, 272 fakeregfile_128x64, 91 fakeregfile_64x64, 10 fakeregfile_32x46 | +266.0 ps | +47.8 ps |
+| small | whole build | 1,554,453 | 141 fakeram7_128x64, 797 fakeram7_64x21, 90 fakeregfile_128x64, 91 fakeregfile_64x64, 15 fakeregfile_32x46 | +489.7 ps | +47.8 ps |
 
 This release carries each string's bounds and rule list in its signature or short
 entry, so the rule correlator no longer holds a bounds table for every filter port and
@@ -248,7 +251,7 @@ The shorter ABC script keeps a loop-carried sum or XOR as the ripple it is writt
 so such logic on a timed path is written as a balanced tree. Each verifier hash bit is
 the parity of the input bits ANDed with one seed column, and the correlator hands the
 filter's events to its expanders through a capped parallel count of the open ports. The
-whole small build's worst path ends in the event filter's vector FIFO.
+whole small build's worst path ends in the rule-list walker's count of words left.
 
 ## Layout
 
@@ -474,9 +477,8 @@ large build and the other three units have not been run at gate level.
 - The flow manager cannot be laid out whole, because its tail and context arrays take
   782 macro input pins from its ports in the small build (Design review, section Closure findings, L2). The large
   flow lookup, which stands in for the unit, is too large for one run.
-- The whole large build has never been synthesized, and the whole small build was not
-  synthesized on this release's RTL. Every unit of both builds meets 425 MHz on its own
-  in `make synth` (see Synthesis).
+- The whole large build has never been synthesized. Every unit of the large build meets
+  425 MHz on its own in `make synth`, and so does the whole small build (see Synthesis).
 - The rule correlator's event filter drops events whose string ID is not below 3,072
   (768). No simulation can show that drop, because the filter's per-string state for
   such an ID already suppresses the event, so a fault that removes the drop passes the
@@ -523,12 +525,6 @@ large build and the other three units have not been run at gate level.
 - Yosys's check pass does not finish on the flattened design in CI time, so `elab`
   checks each module on its own. Combinational loops that cross module boundaries are
   left to Verilator's lint.
-- CI is aimed at half an hour and takes about that on an otherwise idle 8-core machine
-  (31 min 16 s in the last landed run). A run of `.ci/run` on a clean clone of this
-  release passed all six checks in 58 min 00 s on a machine busy with two layouts (lint
-  39 min 26 s, elab 43 min 02 s, test 47 min 11 s, coverage 3 s, formal 43 min 07 s and
-  mutants 57 min 56 s). The mutants, with the 14-minute equivalence proof of m017, are
-  the longest check.
 - The FLOW_EN bit of CTRL takes effect at one packet, which may be any packet between
   the first beats accepted before the write response and after it (interface
   specification, section Control). Clearing FLOW_EN neither writes back nor drops cached
