@@ -519,7 +519,8 @@ large build and the other three units have not been run at gate level.
   (`thr_correlator_short.sv` and `thr_correlator_walker.sv`), the RAM wrappers' shape
   pick, the classifier's compare modules, and the staged write with a direct path in the
   egress and the parser. They were not folded, so that the figures of this release stay
-  those of its measured RTL.
+  those of its measured RTL. A few set-up blocks of the new model, table-builder,
+  verifier and top-level tests repeat each other as well.
 - The pipeline Murphi model runs at a reduced size. Flow context protocol lists what it
   leaves out.
 - Yosys's check pass does not finish on the flattened design in CI time, so `elab`
