@@ -66,7 +66,7 @@ named test loads it full.
 | Every offset hits, nested groups of five in one bucket | 4.61% (23.6) | 4.61% (23.6) | above 4% | `make test-top`, `perf_all_hits_nested` |
 | Every offset hits, eight-bucket chains of 40 strings | 0.60% (180.4), missed, see Known issues | 0.61% (179.4), missed, see Known issues | above 4% | `make test-top`, `perf_all_hits_chain` |
 | Every offset hits, a distinct prefix group at every offset, 256, 128, 1,500-byte frames | 0.82%, 2.50%, 3.39%, missed, see Known issues | 4.59%, 2.81%, 4.47%, missed at 128 bytes, see Known issues | above 4% | `make test-top`, `review_all_hits_distinct` |
-| Held ingress cycles after a swap under 512 (128) flows of 64-byte frames | 427 (budget 1,024) | 0 (budget 384) | 2 (3) per flow | `make test-top`, `swap_all_flows` |
+| Held ingress cycles after a swap under 512 (128) flows of 64-byte frames | 426 (budget 1,024) | 0 (budget 384) | 2 (3) per flow | `make test-top`, `swap_all_flows` |
 | Pure ACKs after a swap on 512 (128) flows whose tail windows all hit | 1.000, 41 cycles, no candidate | 1.000, 45 cycles, no candidate | 1, at most 48 cycles | `make test-top`, `review_pure_acks_after_swap` |
 | A FIN alone after a swap, then a segment, tail starts -63 to -1 for a string of each class | 94 rules of 94 expected | 94 of 94 | every rule | `make test-top`, `review_fin_after_swap` |
 | Verdicts and match records, one record per fired rule, in packet order | compared with the model | compared with the model | no missed or false rule | every test of `make test-top`, and `make formal`, `correlator_match-prove` |
