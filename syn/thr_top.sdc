@@ -8,15 +8,16 @@ create_clock -name core_clk -period $clock_period $clock_port
 # Port budgets
 # Each side of a port gets 30% of the period (700 ps) for its flop and wiring,
 # because the MAC, the interconnect and the neighbouring units register their
-# ports. The minimum input delay is the 70 ps clock-to-output of the platform's
-# flop at the slow corner, and the minimum output delay is minus a 20 ps hold
-# time of the receiving flop. After clock tree synthesis the layout flow
+# ports. The minimum input delay is the 33 ps clock-to-output of the platform's
+# flop at the fast corner, used at both corners, and the minimum
+# output delay is minus a 20 ps hold time of the receiving flop at the slow
+# corner, which exceeds that at the fast one. After clock tree synthesis the layout flow
 # measures these delays from the clock pins of each port's own sinks and adds
 # their latency spread to the maximum (syn/pnr_ports.tcl), because the ideal
 # edge then leads every sink.
 set data_inputs [all_inputs -no_clocks]
 set_input_delay -clock core_clk -max 700 $data_inputs
-set_input_delay -clock core_clk -min 70 $data_inputs
+set_input_delay -clock core_clk -min 33 $data_inputs
 set_output_delay -clock core_clk -max 700 [all_outputs]
 set_output_delay -clock core_clk -min -20 [all_outputs]
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
