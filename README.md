@@ -266,7 +266,7 @@ submodule needs no parameters of its own. The control units have no RAM macros.
 
 Before placement, `make pnr` runs the flow's synthesis and `syn/macro_inputs.py`, which
 traces every RAM macro input pin back through the logic and stops the run when an input
-port reaches one. The SDC measures the minimum input delay (70 ps) from the ideal clock
+port reaches one. The SDC measures the minimum input delay (33 ps) from the ideal clock
 edge, while the macros' clock arrives after the clock tree's insertion delay, so such a
 pin fails hold by about 300 ps and clock tree synthesis can run out of hold buffers. You
 can check a netlist of `make synth` in the same way:
@@ -288,7 +288,9 @@ them from the clock tree instead of the ideal edge (`syn/pnr_ports.tcl`, run fro
 `syn/pnr_cts.tcl`). Each input is timed from the clock pin of the earliest-clocked
 register or RAM that it reaches through logic, and each output from the latest-clocked
 one that drives it. The maximum delay of a port grows by the latency spread of its own
-sinks, so the setup and hold you read at both corners are conservative. The run prints
+sinks. The minimum input delay is the clock-to-output of the platform's flop at the
+fast corner (33 ps, against 69 ps at the slow one), and both corners use it, so the
+setup and hold you read at both corners are conservative. The run prints
 the clock latency range of all port sinks at each corner (`pnr: port sinks`), and the
 summary lists it. You hand this range to integration as a budget, because the block's
 port timing holds only if the chip clocks every flop on its ports within that range at
