@@ -263,9 +263,10 @@ searched. Offsets below are byte offsets from the start of the frame.
 #. IPv4. A version other than 4 is unsupported. IHL below 5, or a total length below
    IHL x 4, is a length error. The IP end is the IP offset plus the total length. A
    fragment offset other than zero makes a non-first fragment, which is flagged
-   ``FRAGMENT`` and not searched, and the parser reads nothing beyond its IP header. MF
-   set with offset zero makes a first fragment, which is flagged ``FRAGMENT`` and parsed
-   on. A protocol other than 6 (TCP) or 17 (UDP) is unsupported. Options are skipped.
+   ``FRAGMENT`` and not searched. A non-first fragment is not checked for its protocol,
+   and the parser reads nothing beyond its IP header. MF set with offset zero makes a
+   first fragment, which is flagged ``FRAGMENT`` and parsed on. A protocol other than 6
+   (TCP) or 17 (UDP) is unsupported. Options are skipped.
 #. IPv6. A version other than 6 is unsupported. A next header other than 6 or 17 is
    unsupported, which covers every extension header. The IP end is the IP offset plus
    40 plus the payload length.
@@ -275,12 +276,13 @@ searched. Offsets below are byte offsets from the start of the frame.
 #. The payload runs from the end of the L4 header to the IP end or the end of the frame,
    whichever comes first. Ethernet padding beyond the IP end is never searched.
 
-The parser reads header bytes in this order and stops at the first decision that ends
-the parse: the EtherType at each tag level, bytes 0 to 3 of an IPv4 header and then,
-unless IHL or the total length is in error, the whole IHL x 4 bytes, or the 40 bytes of
-an IPv6 header, then for TCP byte 12 of its header and then the whole data offset x 4
-bytes, or for UDP 8 bytes. A frame ends inside its headers when it ends before a byte
-that the parser reads.
+The parser reads header bytes in the following order, decides on the fields of each
+group once the whole group is present and stops at the first decision that ends the
+parse: the EtherType at each tag level, byte 0 of the IP header (version), bytes 0 to 3
+of an IPv4 header and then, unless IHL or the total length is in error, the whole
+IHL x 4 bytes, or the 40 bytes of an IPv6 header, then the IP payload length, then for
+TCP byte 12 of its header and the whole data offset x 4 bytes, or for UDP 8 bytes. A
+frame ends inside its headers when it ends before a byte that the parser reads.
 
 A frame is ``TRUNCATED`` when it ends inside its headers, or when it ends before the IP
 end. A frame that ends inside its headers is not searched.
@@ -476,7 +478,7 @@ Context layout
 
 A context is 128 bytes, read and written as one burst of four 32-byte beats. Byte *j*
 of beat *k* is at context byte 32k + j and in bits 8j+7:8j of the data bus. Integers
-are little-endian.
+other than the ports are little-endian.
 
 .. list-table::
    :header-rows: 1
@@ -488,9 +490,9 @@ are little-endian.
    * - 16 to 31
      - Destination address
    * - 32, 33
-     - Source port
+     - Source port, high byte first
    * - 34, 35
-     - Destination port
+     - Destination port, high byte first
    * - 36
      - Protocol
    * - 37
@@ -814,20 +816,20 @@ selects bit v mod 32 of word v / 32 of the table. A Bloom table entry is one 32-
 Verifier tables
 ^^^^^^^^^^^^^^^
 
-A candidate of class *c* is verified in a chain of buckets. Its first bucket is
-(H0 xor ``DISP[H1 mod BUCKETS]``) mod ``BUCKETS``, where H0 and H1 are hashes 0 and 1
-of its window. Each bucket holds five signature entries, and a signature entry index is
-bucket x 5 + slot. A valid entry that loads its string (see Strings) confirms the string when its bytes equal the packet
-bytes from the candidate's start, the whole string lies within the bytes present and
-its end position is 0 or more. The lane then follows the bucket's link when the link is
-valid and at least one valid entry of the bucket has the candidate's window as its first
-W bytes. A chain holds at most eight buckets. The verifier does not follow a link out
-of the eighth bucket of a chain and sets ``ERR_STATUS.TABLE_CHAIN``. The rule compiler
-places every string of a class with the same first W bytes in one chain, in consecutive
-buckets from its first bucket, so a prefix group can hold up to 40 strings. A bucket can
-hold strings of several groups, and a chain can pass through buckets that hold other
-groups' strings, as long as every bucket from the first one to the last one that holds a
-string of the group holds at least one string of the group.
+A candidate of class *c* is verified in a chain of buckets. Its first bucket is (H0 xor
+``DISP[H1 mod BUCKETS]``) mod ``BUCKETS``, where H0 and H1 are hashes 0 and 1 of its
+window. Each bucket holds five signature entries, and a signature entry index is bucket
+x 5 + slot. A valid entry that loads its string (see Strings) confirms the string when
+its bytes equal the packet bytes from the candidate's start, the whole string lies
+within the bytes present and its end position is 0 or more. The lane then follows the
+bucket's link when the link is valid and at least one valid entry of the bucket has the
+candidate's window as its first W bytes. A chain holds at most eight buckets, and the
+verifier does not follow a link out of the eighth bucket of a chain (see Errors). The
+rule compiler places every string of a class with the same first W bytes in one chain,
+in consecutive buckets from its first bucket, so a prefix group can hold up to 40
+strings. A bucket can hold strings of several groups, and a chain can pass through
+buckets that hold other groups' strings, as long as every bucket from the first one to
+the last one that holds a string of the group holds at least one string of the group.
 
 A lane reads the buckets of a chain one per cycle while their links are valid, up to
 eight, before it knows whether the previous bucket held the window, and a read past a
@@ -901,8 +903,11 @@ Registers
 ---------
 
 All registers are 32 bits wide at 32-bit aligned byte addresses. ``wstrb`` is ignored
-and every write is a full word. An access to an address not listed, a write to a
-read-only register and a read of a write-only one answer SLVERR and change nothing.
+and every write is a full word. Bits not named read as zero. An access to an address
+not listed, a write to a read-only register and a read of a write-only one answer SLVERR
+and change nothing. The cycle of a read, in which its value is taken, is the cycle before
+``o_s_axil_rvalid`` rises for it. It comes later than the address handshake when a write
+goes first.
 
 .. list-table::
    :header-rows: 1
@@ -936,7 +941,7 @@ read-only register and a read of a write-only one answer SLVERR and change nothi
      - ``CTX_BASE_LO``
      - RW
      - 0
-     - Context region address bits 31:7, bits 6:0 read as zero
+     - Context region address bits 31:7
    * - 0x01C
      - ``CTX_BASE_HI``
      - RW
@@ -1063,16 +1068,19 @@ Generations
 After reset no generation is valid, ``GEN_NUMBER`` is 0 and every packet is
 ``NOT_INSPECTED``. Bank 1 is the shadow bank. Writing 1 to ``GEN_CTRL.SWAP``
 increments ``GEN_NUMBER``, sets ``GEN_STATUS.VALID`` and ``GEN_STATUS.PENDING``, and
-makes the shadow bank active. Bank (``GEN_NUMBER`` mod 2) is active. Each packet is
+makes the shadow bank active. A write with ``SWAP`` clear does nothing and answers OKAY,
+also while ``PENDING`` is set. Bank (``GEN_NUMBER`` mod 2) is active. Each packet is
 stamped with the generation in force when its first beat is accepted, and every unit
 uses the tables of the packet's bank, so packets of both generations can be inside the
 block at once. A packet whose first beat is accepted in or before the cycle in which the
 swap's write response is issued belongs to the old generation.
 
-``PENDING`` clears once every packet of the old generation has left egress. Until then
-a table command or a second swap is refused. A refused swap answers SLVERR, sets
-``ERR_STATUS.SWAP`` and changes nothing. The new shadow bank holds the tables of two
-generations ago, so software writes every entry it relies on before the next swap.
+``PENDING`` clears once every packet of the old generation has left egress, within three
+cycles of the last egress beat of the old generation or, when no packet of the old
+generation is inside, of the swap's write response. Until then a table command or a
+second swap is refused. A refused swap answers SLVERR, sets ``ERR_STATUS.SWAP`` and
+changes nothing. The new shadow bank holds the tables of two generations ago, so
+software writes every entry it relies on before the next swap.
 
 The tail hit vector stored in a context carries the 32-bit number of the generation
 that produced it. It can come round again only after 2^32 swaps, so a stale vector is
@@ -1138,7 +1146,7 @@ may or may not be counted. Counters clear only at reset.
      - 21, 22
      - AXI write errors, not-inspected flags
 
-Counters 0 to 3 and 11 to 22 count packets as they leave egress, so they follow from
+Counters 0 to 3, 11 to 19 and 22 count packets as they leave egress, so they follow from
 the verdicts. Counter 1 adds the bytes of every egress beat, which sum to the frame
 lengths. Counters 20 and 21 count read bursts answered with an error and write responses
 with an error. Counters 4 to 10 count internal events and are checked only for
@@ -1152,43 +1160,55 @@ consistency:
 - Counter 8 counts short-string events as defined under Search.
 - Counters 9 and 10 count cache lookups. Every packet that uses a flow context counts
   once, as a miss when its context must be read or wait for a write-back of its index
-  and as a hit otherwise.
+  and as a hit otherwise. A packet whose index is already being read for an earlier
+  packet counts as a hit.
 
 Errors
 ------
 
 No error stops traffic. A read error marks the packet's context as in error (row 1),
 counts, and sets ``ERR_STATUS.AXI_READ``. A write error counts and sets
-``ERR_STATUS.AXI_WRITE``. A bucket chain longer than eight buckets sets
-``ERR_STATUS.TABLE_CHAIN``, and its strings beyond the eighth bucket are not found.
-Register errors answer SLVERR as described above. ``ERR_STATUS`` bits stay set until
-software writes 1 to them.
+``ERR_STATUS.AXI_WRITE``. A write error is taken in the cycle of its ``bresp``
+handshake, and a read error when the ``rlast`` beat of the failing burst leaves the
+four-beat read-data queue, at most 67 cycles after the handshake of that beat, because
+the context writes of up to 63 earlier packets go ahead of it. The ``ERR_STATUS`` bit is
+set from the next cycle, and counter 20 or 21 counts the error as an event of the cycle
+in which it is taken (see Counters).
+
+A candidate sets ``ERR_STATUS.TABLE_CHAIN`` when the eighth bucket of its chain holds
+its window and has a valid link. Strings of its prefix group beyond the eighth bucket
+are not found. Register errors answer SLVERR as described above. ``ERR_STATUS`` bits
+stay set until software writes 1 to them.
 
 Reset
 -----
 
-Reset clears every piece of control state, empties every queue and the context cache,
-returns every register to its reset value and leaves no generation valid. Table
-contents in RAM are kept but unused until software loads and swaps. While ``i_rst_n``
-is low, every ready output (``o_s_axis_tready``, ``o_m_axi_bready``,
-``o_m_axi_rready``, ``o_s_axil_awready``, ``o_s_axil_wready``, ``o_s_axil_arready``)
-and every valid output is low. In the first cycle after reset, ``o_s_axis_tready`` and
-the three register-slave ready outputs are high, and ``o_m_axi_bready`` and
-``o_m_axi_rready`` are high. The context memory and the register master share the
-reset, so no response arrives for a request made before it. Before setting
-``CTRL.FLOW_EN`` after a reset, software clears the context region, because a context
-written before the reset can hold a generation number that becomes valid again.
+One cycle of ``i_rst_n`` low is a complete reset. Reset clears every piece of control
+state, empties every queue and the context cache, returns every register to its reset
+value and leaves no generation valid. Table contents in RAM are kept but unused until
+software loads and swaps. While ``i_rst_n`` is low, every ready output
+(``o_s_axis_tready``, ``o_m_axi_bready``, ``o_m_axi_rready``, ``o_s_axil_awready``,
+``o_s_axil_wready``, ``o_s_axil_arready``) and every valid output is low. In the first
+cycle after reset, ``o_s_axis_tready`` and the three register-slave ready outputs are
+high, and ``o_m_axi_bready`` and ``o_m_axi_rready`` are high. The context memory and the
+register master share the reset, so no response arrives for a request made before it.
+Before setting ``CTRL.FLOW_EN`` after a reset, software clears the context region,
+because a context written before the reset can hold a generation number that becomes
+valid again.
 
 Flow control and order
 ----------------------
 
 Packets never pass each other. At most 64 packets are between their first ingress beat
-and the moment their verdict is queued for egress, and at most 512 packets and 1,024
-beats wait in the packet buffer. Ingress is held while either limit is reached, while
-the payload queue is full, and for one cycle when a one-beat frame follows the start of
-the previous frame, because the parser accepts a new frame every two beats. A full
-candidate queue holds the matcher and, through the payload queue, ingress. Egress
-``tready`` holds only egress and, once the packet buffer fills, ingress.
+and the moment their verdict is queued for egress. A verdict is queued once its
+packet's match records are in the eight-record match queue, whether or not they have
+left. At most 512 packets and 1,024 beats wait in the packet buffer, and up to two more
+packets or beats wait in the registers before and after it, so with egress held the
+block takes 514 one-beat packets and 1,026 beats. Ingress is held while any of these
+limits is reached, while the payload queue is full, and for one cycle after a one-beat
+frame, because the parser accepts a new frame every two beats. A full candidate queue
+holds the matcher and, through the payload queue, ingress. Egress ``tready`` holds only
+egress and, once the packet buffer fills, ingress.
 
 Where requests meet
 ^^^^^^^^^^^^^^^^^^^
@@ -1242,7 +1262,7 @@ Performance
    * - Throughput above 4% of line rate, no missed or false rule
      - Every offset hits in every class
    * - 64-byte frame leaves within 48 cycles of its first ingress beat
-     - Cache hit, no candidate
+     - Cache hit, no candidate, alone or back to back
 
 Full tables are every table at its entry count: distinct strings of random bytes,
 lengths uniform within each Bloom class (4 to 7, 8 to 15, 16 to 64), no bounds on
