@@ -838,8 +838,7 @@ title that ``make test-flow`` prints for them.
        phases
      - Line and branch coverage of the reset branches
    * - At most 64 packets between first beat and verdict, at most 512 packets and 1,024
-       beats in the packet buffer, and one cycle of hold when a one-beat frame follows
-       the start of the previous frame
+       beats in the packet buffer, and one cycle of hold after a one-beat frame
      - Egress phases ``beat_limit``, ``packet_limit`` and ``verdict_queue_full``,
        ``make formal`` (``egress-order``, ``egress-order_ram``), top-level
        ``throughput_64`` and ``verdict_fifo_full`` (ingress held after 512 to 576
