@@ -155,7 +155,7 @@ module thr_control
   logic   [        DEPTH_W-1:0] table_depth_r;
   logic   [  TABLE_INDEX_W-1:0] table_index_r;
   logic                         table_error_r;
-  logic   [               31:0] table_data_r       [TABLE_WORDS];
+  logic   [               31:0] table_data_r         [TABLE_WORDS];
 
   // Table command
   logic                         table_write_r;
@@ -177,7 +177,7 @@ module thr_control
   logic                         swap_go;
   logic                         swap_refused;
   logic                         shadow_bank;
-  logic   [       FLIGHT_W-1:0] flight_r           [          2];
+  logic   [       FLIGHT_W-1:0] flight_r             [          2];
 
   // Address decode
   logic                         write_data_hit;
@@ -560,7 +560,23 @@ module thr_control
   logic unused_inputs;
   assign unused_inputs = ^i_s_axil_wstrb;
 
+  // Verible splits system calls inside properties, so the assertions are
+  // kept out of the formatter.
+  // verilog_format: off
 `ifndef SYNTHESIS
+  // Bit n is set when the n + 1 cycles before this one were out of reset. A
+  // property that looks back n + 1 cycles waits for it, because disable iff
+  // covers only the cycles in which reset is low.
+  logic [1:0] reset_history_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      reset_history_r <= '0;
+    end else begin
+      reset_history_r <= {reset_history_r[0], 1'b1};
+    end
+  end
+
   a_aw_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_s_axil_awvalid && !o_s_axil_awready |=> i_s_axil_awvalid && $stable(
@@ -646,7 +662,7 @@ module thr_control
         o_inspect_en == $past(w_data_r[0], 2) && o_flow_en == $past(w_data_r[1], 2));
 
   a_ctrl_changes_after_response :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !reset_history_r[1])
     !$stable({o_inspect_en, o_flow_en}) |-> $past(write_start && aw_addr_r == ADDR_CTRL, 2));
 
   a_start_sees_old_ctrl :
@@ -657,5 +673,6 @@ module thr_control
   a_flight_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) flight_r[0] != '1 && flight_r[1] != '1);
 `endif
+  // verilog_format: on
 
 endmodule
