@@ -111,8 +111,24 @@ module thr_classifier_class
 
   assign o_class_vec = class_vec_r;
 
+  // Verible splits system calls inside properties, so the assertions are
+  // kept out of the formatter.
+  // verilog_format: off
 `ifndef SYNTHESIS
   logic [HDR_CLASSES-1:0] entry_valid;
+
+  // Bit n is set when the n + 1 cycles before this one were out of reset. A
+  // property that looks back n + 1 cycles waits for it, because disable iff
+  // covers only the cycles in which reset is low.
+  logic [1:0] reset_history_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      reset_history_r <= '0;
+    end else begin
+      reset_history_r <= {reset_history_r[0], 1'b1};
+    end
+  end
 
   // Collect the valid bits of the bank in use
   always_comb begin
@@ -122,12 +138,12 @@ module thr_classifier_class
   end
 
   a_class_needs_entry :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (class_vec_r & ~$past(
-      entry_valid, 2
-  )) == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !reset_history_r[1])
+    (class_vec_r & ~$past(entry_valid, 2)) == '0);
 
   a_access_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_write && i_read));
 `endif
+  // verilog_format: on
 
 endmodule
