@@ -164,7 +164,11 @@ module thr_correlator_rules
   end
 
   always_ff @(posedge i_clk) begin
-    arrivals_r <= arrivals;
+    if (!i_rst_n) begin
+      arrivals_r <= '0;
+    end else begin
+      arrivals_r <= arrivals;
+    end
   end
 
   // Total each bank's entries of the packet, and store the totals at its end
