@@ -1331,7 +1331,10 @@ Assertions in simulation
 
 Every proved property is also written as a concurrent assertion that the Verilator
 tests run at full size. Every Verilator build of a unit or top-level test passes
-``--assert``, and an assertion that fails stops the test.
+``--assert``, and an assertion that fails stops the test. A property that samples
+earlier cycles through ``$past`` or ``$stable`` is held off until every cycle it samples
+lies after reset, because ``disable iff`` covers only the cycles in which reset is low.
+Every property therefore holds after a reset of exactly one cycle and at power-up.
 
 .. list-table::
    :header-rows: 1
