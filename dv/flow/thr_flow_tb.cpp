@@ -29,6 +29,7 @@ constexpr int TAIL_BYTES = 63;
 constexpr int HIT_VEC_W = 58;
 constexpr int PKTS_IN_FLIGHT = 64;
 constexpr uint64_t WATCHDOG_CYCLES = 20000;
+constexpr int READ_ERROR_DELAY = 67;
 constexpr uint64_t CTX_BASE = 0x0000004000000000ull;
 
 int log2_ceil(int value) {
@@ -221,7 +222,7 @@ class Memory {
 
   Config config;
   std::map<uint32_t, Image> contents;
-  std::map<uint32_t, int> read_fail;  // index to the beat that answers SLVERR
+  std::map<uint32_t, unsigned> read_fail;  // index to the beats that answer with an error
   std::set<uint32_t> write_fail;
   uint64_t reads = 0;
   std::map<uint32_t, int> reads_of;
@@ -232,6 +233,13 @@ class Memory {
   uint64_t interleaved = 0;
   int max_reads = 0;
   int max_writes = 0;
+
+  // Handshakes of this cycle that closed a failed burst or carried an error response
+  bool failed_rlast = false;
+  uint32_t failed_rlast_id = 0;
+  uint32_t failed_rlast_index = 0;
+  bool failed_bresp = false;
+  uint32_t failed_bresp_index = 0;
 
   void reset() {
     reads_of.clear();
@@ -302,7 +310,7 @@ class Memory {
         for (int b = 0; b < 4; ++b) value |= uint32_t(job.data[32 * job.beat + 4 * word + b]) << (8 * b);
         top->i_m_axi_rdata[word] = value;
       }
-      top->i_m_axi_rresp = job.error_beat == job.beat ? 2 : 0;
+      top->i_m_axi_rresp = (job.error_beats >> job.beat) & 1 ? job.error_code : 0;
       top->i_m_axi_rlast = job.beat == 3;
     }
 
@@ -313,11 +321,12 @@ class Memory {
     }
     top->i_m_axi_bvalid = b_current_;
     top->i_m_axi_bid = 0;
-    top->i_m_axi_bresp = (b_current_ && b_queue_.front().fail) ? 2 : 0;
+    top->i_m_axi_bresp = (b_current_ && b_queue_.front().fail) ? b_queue_.front().error_code : 0;
   }
 
   // Take the handshakes of this cycle
   void sample(Vthr_flow* top, uint64_t now, std::mt19937_64& rng) {
+    failed_rlast = failed_bresp = false;
     if (top->o_m_axi_arvalid && top->i_m_axi_arready) accept_read(top, now, rng);
     if (top->o_m_axi_awvalid && top->i_m_axi_awready) accept_write_address(top, now);
     if (top->o_m_axi_wvalid && top->i_m_axi_wready) accept_write_beat(top, now, rng);
@@ -328,6 +337,11 @@ class Memory {
       beat_open_ = job.beat < 4;
       last_r_id_ = int(job.id);
       if (job.beat == 4) {
+        if (job.error_beats) {
+          failed_rlast = true;
+          failed_rlast_id = job.id;
+          failed_rlast_index = job.index;
+        }
         ids_.erase(job.id);
         active_.erase(active_.begin() + r_current_);
         last_r_id_ = -1;
@@ -340,6 +354,8 @@ class Memory {
       b_queue_.pop_front();
       b_current_ = false;
       if (!job.fail) contents[job.index] = job.data;
+      failed_bresp = job.fail;
+      failed_bresp_index = job.index;
     }
     max_reads = std::max(max_reads, reads_outstanding());
     max_writes = std::max(max_writes, writes_outstanding());
@@ -354,7 +370,8 @@ class Memory {
     Image data{};
     int beat = 0;
     uint64_t ready_at = 0;
-    int error_beat = -1;
+    unsigned error_beats = 0;
+    int error_code = 0;
     uint64_t sequence = 0;
   };
   struct WriteJob {
@@ -362,6 +379,7 @@ class Memory {
     Image data{};
     uint64_t done_at = 0;
     bool fail = false;
+    int error_code = 0;
   };
 
   static bool stall(std::mt19937_64& rng, int percent) { return int(rng() % 100) < percent; }
@@ -403,7 +421,9 @@ class Memory {
     job.data = image(job.index);
     auto fail = read_fail.find(job.index);
     if (fail != read_fail.end()) {
-      job.error_beat = fail->second;
+      // Alternate SLVERR and DECERR, both of which are read errors
+      job.error_beats = fail->second;
+      job.error_code = read_errors % 2 ? 3 : 2;
       read_fail.erase(fail);
       ++read_errors;
     }
@@ -447,6 +467,7 @@ class Memory {
         if (write_fail.count(job.index)) {
           write_fail.erase(job.index);
           job.fail = true;
+          job.error_code = write_errors % 2 ? 3 : 2;
           ++write_errors;
         }
         ++writes;
@@ -530,7 +551,8 @@ class Bench {
     return found == last_vec_.end() ? std::pair<uint64_t, uint32_t>{0, 0} : found->second;
   }
 
-  void fail_read(uint32_t index, int beat) { memory.read_fail[index] = beat; }
+  void fail_read(uint32_t index, int beat) { memory.read_fail[index] = 1u << beat; }
+  void fail_read_beats(uint32_t index, unsigned beats) { memory.read_fail[index] = beats; }
 
   // Queue a packet and compute what it must see
   Packet& send(const std::vector<uint8_t>& frame, bool mac_error = false, const std::string& label = "",
@@ -650,6 +672,42 @@ class Bench {
   uint64_t axi_write_errors = 0;
   bool check_first_cycle = false;
   uint64_t read_after_write = 0;
+  bool hold_ends = false;
+
+  // Largest read error delay since the last call
+  int take_read_delay() {
+    int delay = round_read_delay_;
+    round_read_delay_ = -1;
+    return delay;
+  }
+
+  int run_read_delay() const { return run_read_delay_; }
+
+  // Wait out the read error bound, then count pulses against failed bursts and responses
+  void close_errors() {
+    while (!failed_reads_.empty() && cycle - failed_reads_.back().rlast_cycle <= uint64_t(READ_ERROR_DELAY)) {
+      tick();
+    }
+    failed_reads_.clear();
+    const ErrorTally& t = tally_;
+    if (t.failed_bursts || t.read_pulses) {
+      std::printf("flow: %llu failed read bursts, %llu read error pulses, %llu dropped by reset, "
+                  "largest delay from RLAST %d cycles (bound %d)\n",
+                  static_cast<unsigned long long>(t.failed_bursts), static_cast<unsigned long long>(t.read_pulses),
+                  static_cast<unsigned long long>(t.dropped), t.max_read_delay, READ_ERROR_DELAY);
+      report(t.read_pulses + t.dropped == t.failed_bursts,
+             "one read error pulse for every failed burst (" + std::to_string(t.failed_bursts) + " bursts, " +
+                 std::to_string(t.read_pulses) + " pulses, " + std::to_string(t.dropped) + " dropped by reset)");
+    }
+    if (t.write_errors || t.write_pulses) {
+      std::printf("flow: %llu write error responses, %llu write error pulses\n",
+                  static_cast<unsigned long long>(t.write_errors), static_cast<unsigned long long>(t.write_pulses));
+      report(t.write_pulses == t.write_errors, "one write error pulse for every error response (" +
+                                                   std::to_string(t.write_errors) + " responses, " +
+                                                   std::to_string(t.write_pulses) + " pulses)");
+    }
+    tally_ = ErrorTally{};
+  }
 
   // Evict every entry with fresh flows, which also write back every dirty one
   std::vector<Flow> evict_all(const std::string& what) {
@@ -737,6 +795,22 @@ class Bench {
   void forget_cache() { cached_guess_.clear(); }
 
  private:
+  struct FailedRead {
+    uint64_t rlast_cycle = 0;
+    uint32_t id = 0;
+    uint32_t index = 0;
+    bool late = false;
+  };
+
+  struct ErrorTally {
+    uint64_t failed_bursts = 0;
+    uint64_t read_pulses = 0;
+    uint64_t dropped = 0;
+    uint64_t write_errors = 0;
+    uint64_t write_pulses = 0;
+    int max_read_delay = -1;
+  };
+
   struct InMatcher {
     size_t packet = 0;
     int entry = 0;
@@ -764,6 +838,12 @@ class Bench {
     top_->i_rst_n = 0;
     clear_inputs();
     for (int i = 0; i < cycles; ++i) tick_reset_check();
+
+    // Drop the failed bursts still waiting, because reset empties the read data queue
+    for (const FailedRead& read : failed_reads_) {
+      if (!read.late) ++tally_.dropped;
+    }
+    failed_reads_.clear();
     memory.reset();
     memory.clear_ids();
     if (clear_memory) memory.contents.clear();
@@ -846,7 +926,7 @@ class Bench {
 
   void drive_end() {
     top_->i_end_valid = 0;
-    if (end_next_ >= header_next_ || cycle < end_time_[end_next_]) return;
+    if (hold_ends || end_next_ >= header_next_ || cycle < end_time_[end_next_]) return;
     const Packet& packet = packets_[end_next_];
     top_->i_end_valid = 1;
     uint32_t value = 0;
@@ -1019,6 +1099,7 @@ class Bench {
     memory.sample(top_.get(), cycle, rng_);
     for (const auto& error : memory.errors) report(false, "memory port: " + error);
     memory.errors.clear();
+    check_error_pulses();
 
     top_->i_clk = 1;
     top_->eval();
@@ -1056,6 +1137,58 @@ class Bench {
     }
   }
 
+  // Match each read error pulse to the oldest failed burst and each write error pulse to its response
+  void check_error_pulses() {
+    const std::string now = " in cycle " + std::to_string(cycle);
+    if (memory.failed_rlast) {
+      FailedRead read;
+      read.rlast_cycle = cycle;
+      read.id = memory.failed_rlast_id;
+      read.index = memory.failed_rlast_index;
+      failed_reads_.push_back(read);
+      ++tally_.failed_bursts;
+    }
+    if (top_->o_axi_read_error) {
+      ++tally_.read_pulses;
+      if (failed_reads_.empty()) {
+        report(false, "read error pulse" + now + " with no failed burst waiting");
+      } else {
+        FailedRead read = failed_reads_.front();
+        failed_reads_.pop_front();
+        int delay = int(cycle - read.rlast_cycle);
+        tally_.max_read_delay = std::max(tally_.max_read_delay, delay);
+        round_read_delay_ = std::max(round_read_delay_, delay);
+        run_read_delay_ = std::max(run_read_delay_, delay);
+        std::string burst = "ARID " + std::to_string(read.id) + " (index " + std::to_string(read.index) +
+                            ", RLAST in cycle " + std::to_string(read.rlast_cycle) + ")";
+        if (read.late) {
+          std::printf("  read error of %s pulsed %d cycles after RLAST\n", burst.c_str(), delay);
+        } else {
+          report(delay <= READ_ERROR_DELAY, "read error of " + burst + " pulsed " + std::to_string(delay) +
+                                                " cycles after RLAST (bound " + std::to_string(READ_ERROR_DELAY) +
+                                                ")");
+        }
+      }
+    }
+    for (FailedRead& read : failed_reads_) {
+      if (read.late || cycle - read.rlast_cycle < uint64_t(READ_ERROR_DELAY)) continue;
+      read.late = true;
+      report(false, "no read error pulse within " + std::to_string(READ_ERROR_DELAY) + " cycles of the RLAST of ARID " +
+                        std::to_string(read.id) + " (index " + std::to_string(read.index) + ", RLAST in cycle " +
+                        std::to_string(read.rlast_cycle) + ")");
+    }
+
+    if (memory.failed_bresp) {
+      ++tally_.write_errors;
+      report(top_->o_axi_write_error, "write error pulse in the cycle of the error BRESP of index " +
+                                          std::to_string(memory.failed_bresp_index) + now);
+    }
+    if (top_->o_axi_write_error) {
+      ++tally_.write_pulses;
+      if (!memory.failed_bresp) report(false, "write error pulse" + now + " without an error BRESP handshake");
+    }
+  }
+
   std::unique_ptr<VerilatedContext> context_;
   std::unique_ptr<Vthr_flow> top_;
   std::mt19937_64 rng_;
@@ -1080,6 +1213,10 @@ class Bench {
   size_t read_candidate_ = size_t(-1);
   size_t write_candidate_ = size_t(-1);
   std::set<uint32_t> touched_;
+  std::deque<FailedRead> failed_reads_;
+  ErrorTally tally_;
+  int round_read_delay_ = -1;
+  int run_read_delay_ = -1;
 };
 
 }  // namespace
@@ -1126,11 +1263,13 @@ Flow distinct_flow(Bench& bench, std::set<uint32_t>& used, bool ipv6 = false) {
 }
 
 void scenario_start(Bench& bench, const char* name) {
+  bench.close_errors();
   std::printf("flow: %s (cycle %llu, %d passed, %d failed so far)\n", name,
               static_cast<unsigned long long>(bench.cycle), passed, failed);
   std::fflush(stdout);
   bench.memory.config = Memory::Config{};
   bench.pacing = Pacing{};
+  bench.hold_ends = false;
   bench.reset();
 }
 
@@ -1514,6 +1653,82 @@ void test_reverse_and_read_errors(Bench& bench) {
   bench.flush_and_compare("read error with MAC error");
 }
 
+// Failed reads whose RLAST meets the commits of up to 63 earlier packets
+enum class Ahead { kHits, kMisses, kMixed };
+
+void test_read_error_bound(Bench& bench, Ahead ahead, const char* title, int rounds) {
+  scenario_start(bench, title);
+  std::set<uint32_t> used;
+  std::vector<Stream> warm;
+  for (int i = 0; i < PKTS_IN_FLIGHT - 1; ++i) warm.emplace_back(bench, distinct_flow(bench, used));
+  for (auto& stream : warm) stream.syn();
+  bench.run_until_idle("read error bound warm-up");
+
+  for (int round = 0; round < rounds; ++round) {
+    auto& rng = bench.rng();
+
+    // Touch every hit flow so that its entry is cached when the round starts
+    for (auto& stream : warm) stream.at(stream.flow.next, 0, 0x10, "pure ACK");
+    bench.run_until_idle("read error bound refresh");
+
+    bench.memory.config = Memory::Config{};
+    bench.memory.config.read_latency = 60 + int(rng() % 61);
+    bench.memory.config.jitter = ahead == Ahead::kMixed ? 40 : 0;
+
+    // Align the data exactly in the first pass, stall it at random in the second
+    const bool aligned = ahead != Ahead::kMixed && round < rounds / 2;
+    bench.memory.config.r_stall = aligned ? 0 : int(rng() % 60);
+    bench.pacing = Pacing{};
+    bench.pacing.header_spacing = 1;
+    bench.pacing.matcher_cycles = 2 + int(rng() % 6);
+    bench.pacing.matcher_slots = PKTS_IN_FLIGHT;
+    bench.pacing.end_delay = ahead == Ahead::kMixed ? 1 + int(rng() % 40) : 1;
+    bench.hold_ends = ahead != Ahead::kMixed;
+
+    // Queue 63 packets and a failed read behind them, in the second pass with more failed reads among them
+    std::vector<uint32_t> failing;
+    for (int position = 0; position < PKTS_IN_FLIGHT; ++position) {
+      bool fail = position == PKTS_IN_FLIGHT - 1 || (!aligned && rng() % 24 == 0);
+      bool hit = !fail && (ahead == Ahead::kHits || (ahead == Ahead::kMixed && rng() % 2));
+      if (hit) {
+        warm[size_t(position)].data(1 + int(rng() % 40), "hit ahead");
+        continue;
+      }
+      Stream fresh(bench, distinct_flow(bench, used));
+      uint32_t index = Bench::index_of(fresh.flow);
+      if (fail) {
+        bench.fail_read_beats(index, 1 + unsigned(rng() % 15));
+        failing.push_back(index);
+      }
+      fresh.data(1 + int(rng() % 40), fail ? "failed read" : "miss ahead");
+    }
+    int behind = int(rng() % 8);
+    for (int i = 0; i < behind; ++i) warm[size_t(i)].data(1 + int(rng() % 40), "hit behind");
+
+    // Release the held end records near the arrival of the last failed read
+    int offset = -24 + round % (rounds / 2);
+    if (bench.hold_ends) {
+      uint32_t last = failing.back();
+      uint64_t give_up = bench.cycle + 5000;
+      while (!bench.memory.reads_of.count(last) && bench.cycle < give_up) bench.run_cycles(1);
+      report(bench.memory.reads_of.count(last) > 0,
+             "read of the 64th packet issued while 63 packets wait for their end records");
+      uint64_t release = bench.cycle + uint64_t(std::max(0, bench.memory.config.read_latency + offset));
+      while (bench.cycle < release) bench.run_cycles(1);
+      bench.hold_ends = false;
+    }
+    bench.run_until_idle("read error bound");
+    std::string ends = ahead == Ahead::kMixed ? "end records in flow"
+                                              : "end records released at " + std::to_string(offset) + " from the data";
+    std::printf("flow: round %d, %zu failed reads, latency %d, R stall %d%%, %s, largest delay %d\n", round,
+                failing.size(), bench.memory.config.read_latency, bench.memory.config.r_stall, ends.c_str(),
+                bench.take_read_delay());
+  }
+  bench.memory.config = Memory::Config{};
+  bench.pacing = Pacing{};
+  bench.flush_and_compare(title);
+}
+
 // A write error, then a miss on the same index
 void test_write_error(Bench& bench) {
   scenario_start(bench, "write error on a write-back, then a miss on the same index");
@@ -1531,6 +1746,44 @@ void test_write_error(Bench& bench) {
   stream.data(20, "next after the write error");
   bench.run_until_idle("write error");
   bench.flush_and_compare("write error");
+}
+
+// First write-backs of many flows, half of them failing, with B responses back to back
+void test_write_errors_back_to_back(Bench& bench) {
+  scenario_start(bench, "write errors on back-to-back write-backs with random B stalls");
+  std::set<uint32_t> used;
+  std::vector<Stream> streams;
+  for (int i = 0; i < 24; ++i) streams.emplace_back(bench, distinct_flow(bench, used));
+  for (auto& stream : streams) {
+    stream.syn();
+    stream.data(1 + int(bench.rng()() % 60));
+  }
+  bench.run_until_idle("write errors setup");
+
+  // Fail every other write-back and let the responses bunch up
+  std::vector<uint32_t> lost;
+  for (size_t i = 0; i < streams.size(); i += 2) {
+    uint32_t index = Bench::index_of(streams[i].flow);
+    bench.memory.write_fail.insert(index);
+    lost.push_back(index);
+  }
+  bench.memory.config.write_latency = 4;
+  bench.memory.config.jitter = 2;
+  bench.memory.config.b_stall = int(bench.rng()() % 50);
+  std::set<uint32_t> checked = bench.touched();
+  uint64_t before = bench.memory.write_errors;
+  bench.evict_all("write errors");
+  report(bench.memory.write_errors - before == lost.size(),
+         "every marked write-back answered with an error (" + std::to_string(bench.memory.write_errors - before) +
+             " of " + std::to_string(lost.size()) + ")");
+
+  // Start a fresh model for every lost index, whose image never reached memory
+  for (uint32_t index : lost) bench.forget_index(index);
+  bench.compare("write errors", checked);
+  for (auto& stream : streams) stream.data(1 + int(bench.rng()() % 60), "after the write-backs");
+  bench.run_until_idle("after the write errors");
+  bench.memory.config = Memory::Config{};
+  bench.flush_and_compare("write errors back to back");
 }
 
 // Pinned entries under eviction pressure
@@ -1735,12 +1988,26 @@ int main(int argc, char** argv) {
   test_evict_remiss(bench);
   test_lookup_forwarding(bench);
   test_reverse_and_read_errors(bench);
+  test_read_error_bound(bench, Ahead::kHits,
+                        "read error behind 63 hits, end records held and released as its data returns, "
+                        "R stalls in the second pass",
+                        60);
+  test_read_error_bound(bench, Ahead::kMisses,
+                        "read error behind 63 misses with every read slot busy, end records held and released "
+                        "as its data returns, R stalls in the second pass",
+                        60);
+  test_read_error_bound(bench, Ahead::kMixed,
+                        "read errors among back-to-back hits and misses, random R stalls and read latency", 20);
   test_write_error(bench);
+  test_write_errors_back_to_back(bench);
   test_pin_pressure(bench);
   test_reset(bench);
   test_random(bench, quick ? 500 : 3000);
   test_throughput_hit(bench);
   test_throughput_miss(bench);
+  bench.close_errors();
+  std::printf("flow: largest read error delay of the run %d cycles (bound %d)\n", bench.run_read_delay(),
+              READ_ERROR_DELAY);
   std::printf("%d passed, %d failed\n", passed, failed);
   return failed == 0 ? 0 : 1;
 }
