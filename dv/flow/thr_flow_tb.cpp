@@ -218,6 +218,7 @@ class Memory {
     bool interleave = true;
     bool reverse = false;
     int reverse_batch = 0;
+    int b_batch = 0;
   };
 
   Config config;
@@ -250,6 +251,7 @@ class Memory {
     b_queue_.clear();
     r_current_ = -1;
     b_current_ = false;
+    b_open_ = false;
     last_r_id_ = -1;
     order_ = 0;
   }
@@ -314,8 +316,11 @@ class Memory {
       top->i_m_axi_rlast = job.beat == 3;
     }
 
-    // Write responses in order
-    if (!b_current_ && !b_queue_.empty() && b_queue_.front().done_at <= now &&
+    // Write responses in order, in batch mode none until enough are queued
+    if (config.b_batch && (int(b_queue_.size()) >= config.b_batch || now >= b_deadline_)) b_open_ = true;
+    if (b_queue_.empty()) b_open_ = false;
+    bool hold_b = config.b_batch && !b_open_;
+    if (!b_current_ && !hold_b && !b_queue_.empty() && b_queue_.front().done_at <= now &&
         !stall(rng, config.b_stall)) {
       b_current_ = true;
     }
@@ -471,6 +476,7 @@ class Memory {
           ++write_errors;
         }
         ++writes;
+        if (b_queue_.empty()) b_deadline_ = now + 2000;
         b_queue_.push_back(job);
       }
       w_beats_ = 0;
@@ -491,6 +497,8 @@ class Memory {
   bool beat_open_ = false;
   uint64_t order_ = 0;
   uint64_t batch_deadline_ = 0;
+  uint64_t b_deadline_ = 0;
+  bool b_open_ = false;
 
  public:
   void clear_ids() {
@@ -673,6 +681,8 @@ class Bench {
   bool check_first_cycle = false;
   uint64_t read_after_write = 0;
   bool hold_ends = false;
+  bool hold_tail_writes = false;
+  uint64_t write_errors_in_a_row = 0;
 
   // Largest read error delay since the last call
   int take_read_delay() {
@@ -855,6 +865,8 @@ class Bench {
     packets_.clear();
     header_next_ = end_next_ = desc_next_ = 0;
     end_time_.clear();
+    end_offered_ = false;
+    tail_write_offered_ = false;
     cached_guess_.clear();
     matcher_.clear();
     read_wait_.clear();
@@ -926,7 +938,7 @@ class Bench {
 
   void drive_end() {
     top_->i_end_valid = 0;
-    if (hold_ends || end_next_ >= header_next_ || cycle < end_time_[end_next_]) return;
+    if ((hold_ends && !end_offered_) || end_next_ >= header_next_ || cycle < end_time_[end_next_]) return;
     const Packet& packet = packets_[end_next_];
     top_->i_end_valid = 1;
     uint32_t value = 0;
@@ -973,6 +985,7 @@ class Bench {
       const Packet& packet = packets_[slot.packet];
       if (!packet.has_context || slot.released) continue;
       if (!slot.restored || cycle < slot.end_at || end_next_ <= slot.packet) break;
+      if (hold_tail_writes && !tail_write_offered_) break;
       top_->i_tail_write_valid = 1;
       auto& wide = top_->i_tail_write;
       for (size_t word = 0; word < sizeof(wide) / sizeof(wide[0]); ++word) wide[word] = 0;
@@ -1112,6 +1125,8 @@ class Bench {
       header_ready_cycle_ = cycle + uint64_t(pacing.header_spacing);
     }
     if (end_fire) ++end_next_;
+    end_offered_ = top_->i_end_valid && !end_fire;
+    tail_write_offered_ = top_->i_tail_write_valid && !write_fire;
     if (read_fire) {
       auto last = last_write_.find(matcher_[read_candidate_].entry);
       if (last != last_write_.end() && last->second + 1 == cycle) ++read_after_write;
@@ -1179,6 +1194,8 @@ class Bench {
     }
 
     if (memory.failed_bresp) {
+      if (tally_.write_errors && cycle == last_write_error_ + 1) ++write_errors_in_a_row;
+      last_write_error_ = cycle;
       ++tally_.write_errors;
       report(top_->o_axi_write_error, "write error pulse in the cycle of the error BRESP of index " +
                                           std::to_string(memory.failed_bresp_index) + now);
@@ -1217,6 +1234,9 @@ class Bench {
   ErrorTally tally_;
   int round_read_delay_ = -1;
   int run_read_delay_ = -1;
+  uint64_t last_write_error_ = 0;
+  bool end_offered_ = false;
+  bool tail_write_offered_ = false;
 };
 
 }  // namespace
@@ -1270,6 +1290,7 @@ void scenario_start(Bench& bench, const char* name) {
   bench.memory.config = Memory::Config{};
   bench.pacing = Pacing{};
   bench.hold_ends = false;
+  bench.hold_tail_writes = false;
   bench.reset();
 }
 
@@ -1663,6 +1684,7 @@ void test_read_error_bound(Bench& bench, Ahead ahead, const char* title, int rou
   for (int i = 0; i < PKTS_IN_FLIGHT - 1; ++i) warm.emplace_back(bench, distinct_flow(bench, used));
   for (auto& stream : warm) stream.syn();
   bench.run_until_idle("read error bound warm-up");
+  bench.memory.max_reads = 0;
 
   for (int round = 0; round < rounds; ++round) {
     auto& rng = bench.rng();
@@ -1671,21 +1693,26 @@ void test_read_error_bound(Bench& bench, Ahead ahead, const char* title, int rou
     for (auto& stream : warm) stream.at(stream.flow.next, 0, 0x10, "pure ACK");
     bench.run_until_idle("read error bound refresh");
 
+    // Hold end records in the first pass and tail writes in the second, both with exact data
+    // timing, and either of them with random R stalls in the third
+    const int passes = 3;
+    const int pass = round * passes / rounds;
+    const bool held = ahead != Ahead::kMixed;
+    const bool aligned = held && pass < 2;
+    const bool hold_ends = held && (pass == 0 || (pass == 2 && round % 2 == 0));
     bench.memory.config = Memory::Config{};
-    bench.memory.config.read_latency = 60 + int(rng() % 61);
-    bench.memory.config.jitter = ahead == Ahead::kMixed ? 40 : 0;
-
-    // Align the data exactly in the first pass, stall it at random in the second
-    const bool aligned = ahead != Ahead::kMixed && round < rounds / 2;
+    bench.memory.config.read_latency = (ahead == Ahead::kMisses ? 140 : 60) + int(rng() % 61);
+    bench.memory.config.jitter = held ? 0 : 40;
     bench.memory.config.r_stall = aligned ? 0 : int(rng() % 60);
     bench.pacing = Pacing{};
     bench.pacing.header_spacing = 1;
     bench.pacing.matcher_cycles = 2 + int(rng() % 6);
     bench.pacing.matcher_slots = PKTS_IN_FLIGHT;
-    bench.pacing.end_delay = ahead == Ahead::kMixed ? 1 + int(rng() % 40) : 1;
-    bench.hold_ends = ahead != Ahead::kMixed;
+    bench.pacing.end_delay = held ? 1 : 1 + int(rng() % 40);
+    bench.hold_ends = hold_ends;
+    bench.hold_tail_writes = held && !hold_ends;
 
-    // Queue 63 packets and a failed read behind them, in the second pass with more failed reads among them
+    // Queue 63 packets and a failed read behind them, in the third pass with more failed reads among them
     std::vector<uint32_t> failing;
     for (int position = 0; position < PKTS_IN_FLIGHT; ++position) {
       bool fail = position == PKTS_IN_FLIGHT - 1 || (!aligned && rng() % 24 == 0);
@@ -1705,25 +1732,36 @@ void test_read_error_bound(Bench& bench, Ahead ahead, const char* title, int rou
     int behind = int(rng() % 8);
     for (int i = 0; i < behind; ++i) warm[size_t(i)].data(1 + int(rng() % 40), "hit behind");
 
-    // Release the held end records near the arrival of the last failed read
-    int offset = -24 + round % (rounds / 2);
-    if (bench.hold_ends) {
+    // Release the held records near the arrival of the last failed read
+    int offset = -24 + round % (rounds / passes);
+    if (held) {
       uint32_t last = failing.back();
       uint64_t give_up = bench.cycle + 5000;
       while (!bench.memory.reads_of.count(last) && bench.cycle < give_up) bench.run_cycles(1);
       report(bench.memory.reads_of.count(last) > 0,
-             "read of the 64th packet issued while 63 packets wait for their end records");
+             "read of the 64th packet issued while 63 packets are held at their end");
       uint64_t release = bench.cycle + uint64_t(std::max(0, bench.memory.config.read_latency + offset));
       while (bench.cycle < release) bench.run_cycles(1);
-      bench.hold_ends = false;
+
+      // Leave single-cycle gaps in the first released records of the third pass
+      for (int i = 0; i < (aligned ? 0 : 12); ++i) {
+        bool gap = rng() % 4 == 0;
+        bench.hold_ends = hold_ends && gap;
+        bench.hold_tail_writes = !hold_ends && gap;
+        bench.run_cycles(1);
+      }
+      bench.hold_ends = bench.hold_tail_writes = false;
     }
     bench.run_until_idle("read error bound");
-    std::string ends = ahead == Ahead::kMixed ? "end records in flow"
-                                              : "end records released at " + std::to_string(offset) + " from the data";
+    std::string how = !held ? "end records and tail writes in flow"
+                            : std::string(hold_ends ? "end records" : "tail writes") + " released at " +
+                                  std::to_string(offset) + " from the data";
     std::printf("flow: round %d, %zu failed reads, latency %d, R stall %d%%, %s, largest delay %d\n", round,
-                failing.size(), bench.memory.config.read_latency, bench.memory.config.r_stall, ends.c_str(),
+                failing.size(), bench.memory.config.read_latency, bench.memory.config.r_stall, how.c_str(),
                 bench.take_read_delay());
   }
+  std::printf("flow: %d reads outstanding at most\n", bench.memory.max_reads);
+  if (ahead == Ahead::kMisses) report(bench.memory.max_reads == kBuild.read_slots, "every read slot busy at once");
   bench.memory.config = Memory::Config{};
   bench.pacing = Pacing{};
   bench.flush_and_compare(title);
@@ -1748,9 +1786,9 @@ void test_write_error(Bench& bench) {
   bench.flush_and_compare("write error");
 }
 
-// First write-backs of many flows, half of them failing, with B responses back to back
+// First write-backs of many flows, most of them failing, with B responses back to back
 void test_write_errors_back_to_back(Bench& bench) {
-  scenario_start(bench, "write errors on back-to-back write-backs with random B stalls");
+  scenario_start(bench, "write errors on held write responses released back to back with random B stalls");
   std::set<uint32_t> used;
   std::vector<Stream> streams;
   for (int i = 0; i < 24; ++i) streams.emplace_back(bench, distinct_flow(bench, used));
@@ -1760,22 +1798,26 @@ void test_write_errors_back_to_back(Bench& bench) {
   }
   bench.run_until_idle("write errors setup");
 
-  // Fail every other write-back and let the responses bunch up
+  // Fail two of every three write-backs and hold the responses until all are queued
   std::vector<uint32_t> lost;
-  for (size_t i = 0; i < streams.size(); i += 2) {
+  for (size_t i = 0; i < streams.size(); ++i) {
+    if (i % 3 == 2) continue;
     uint32_t index = Bench::index_of(streams[i].flow);
     bench.memory.write_fail.insert(index);
     lost.push_back(index);
   }
-  bench.memory.config.write_latency = 4;
-  bench.memory.config.jitter = 2;
-  bench.memory.config.b_stall = int(bench.rng()() % 50);
+  bench.memory.config.b_batch = int(streams.size());
+  bench.memory.config.b_stall = int(bench.rng()() % 30);
   std::set<uint32_t> checked = bench.touched();
   uint64_t before = bench.memory.write_errors;
+  uint64_t in_a_row = bench.write_errors_in_a_row;
   bench.evict_all("write errors");
   report(bench.memory.write_errors - before == lost.size(),
          "every marked write-back answered with an error (" + std::to_string(bench.memory.write_errors - before) +
              " of " + std::to_string(lost.size()) + ")");
+  std::printf("flow: %llu error responses in the cycle after another\n",
+              static_cast<unsigned long long>(bench.write_errors_in_a_row - in_a_row));
+  report(bench.write_errors_in_a_row > in_a_row, "error responses in consecutive cycles");
 
   // Start a fresh model for every lost index, whose image never reached memory
   for (uint32_t index : lost) bench.forget_index(index);
@@ -1989,13 +2031,13 @@ int main(int argc, char** argv) {
   test_lookup_forwarding(bench);
   test_reverse_and_read_errors(bench);
   test_read_error_bound(bench, Ahead::kHits,
-                        "read error behind 63 hits, end records held and released as its data returns, "
-                        "R stalls in the second pass",
-                        60);
+                        "read error behind 63 hits, end records or tail writes held and released as its data "
+                        "returns, R stalls in the third pass",
+                        90);
   test_read_error_bound(bench, Ahead::kMisses,
-                        "read error behind 63 misses with every read slot busy, end records held and released "
-                        "as its data returns, R stalls in the second pass",
-                        60);
+                        "read error behind 63 misses with every read slot busy, end records or tail writes held "
+                        "and released as its data returns, R stalls in the third pass",
+                        90);
   test_read_error_bound(bench, Ahead::kMixed,
                         "read errors among back-to-back hits and misses, random R stalls and read latency", 20);
   test_write_error(bench);
