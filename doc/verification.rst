@@ -777,7 +777,11 @@ title that ``make test-flow`` prints for them.
        a marked entry, each failed write-back seen once), flow scenarios "every read
        slot returning in reverse order, read errors on chosen beats", "read error whose
        packet has a MAC error, then a second packet" and "write error on a write-back,
-       then a miss on the same index"
+       then a miss on the same index", and "read error behind 63 hits", "read error
+       behind 63 misses with every read slot busy" and "read errors among back-to-back
+       hits and misses". The flow testbench checks every read error pulse against the
+       bound of 67 cycles from its burst's ``rlast`` handshake (64 at most in both
+       builds at seed 1) and every write error pulse in its ``bresp`` handshake cycle
      - ``c_seq_row1_read_error``, ``c_verdict_context_error``
    * - Matcher: 32 (16) offsets a beat, window restored from the tail, short
        comparator with eight (four) events of a packet a transfer, three Bloom classes
