@@ -4,6 +4,7 @@
 #include <cstdio>
 #include <deque>
 #include <functional>
+#include <iterator>
 #include <map>
 #include <memory>
 #include <random>
@@ -28,6 +29,9 @@ constexpr int kLaneEvents = 5;
 
 // Short events of one transfer from the matcher
 const int kShortEvents = kBuild.small ? 4 : 8;
+
+// Width of each of the three candidate counts
+const int kCandidateBits = kBuild.lanes == 4 ? 3 : 2;
 
 // Register map
 const uint16_t kId = 0x000;
@@ -108,8 +112,12 @@ struct TableRequest {
 
 class Bench {
  public:
-  explicit Bench(uint32_t seed) : rng_(seed) {
+  // The model starts from random state drawn from state_seed. Verilator takes a seed of
+  // zero to mean one from the clock, so zero is replaced to keep runs repeatable.
+  Bench(uint32_t seed, uint32_t state_seed) : rng_(seed) {
     context_ = std::make_unique<VerilatedContext>();
+    context_->randReset(2);
+    context_->randSeed(state_seed == 0 ? 1 : int(state_seed));
     top_ = std::make_unique<Vthr_control>(context_.get());
     top_->i_leave_verdict = 0;
     top_->i_leave_bytes = 0;
@@ -118,6 +126,16 @@ class Bench {
     top_->i_confirmed_count = 0;
     top_->i_cache_hit = 0;
     top_->i_cache_miss = 0;
+    top_->i_table_chain_error = 0;
+  }
+
+  // Make this model's context the one that Verilator reports into
+  void select() { Verilated::threadContextp(context_.get()); }
+
+  // Take on the checks of a bench that ran its own model
+  void absorb(const Bench& other) {
+    checks_ += other.checks_;
+    errors_ += other.errors_;
   }
 
   void check(bool ok, const std::string& what) {
@@ -144,7 +162,7 @@ class Bench {
   int ack_delay_max = 20;
   bool ack_never = false;
 
-  void reset(int cycles);
+  void reset(int cycles, bool random_inputs = false);
   void step();
   void idle(int cycles) {
     for (int count = 0; count < cycles; ++count) step();
@@ -178,6 +196,8 @@ class Bench {
     write_error_now_ = write_error;
   }
   int in_flight(int bank) const { return flight_[bank]; }
+  bool master_idle() const { return write_queue_.empty() && read_queue_.empty(); }
+  bool ack_pending() const { return ack_pending_; }
 
   // Expected generation state
   uint32_t gen_number = 0;
@@ -197,6 +217,8 @@ class Bench {
   std::vector<uint32_t> stored_entry(int bank, int table, int index);
 
  private:
+  void drive_random_inputs();
+  void clear_event_inputs();
 
   std::mt19937 rng_;
   std::unique_ptr<VerilatedContext> context_;
@@ -220,6 +242,8 @@ class Bench {
   bool w_done_ = false;
   bool ar_done_ = false;
   bool in_reset_ = false;
+  bool random_inputs_ = false;
+  bool first_cycle_ = false;
   bool swap_in_flight_ = false;
   bool gen_change_next_ = false;
   bool ctrl_in_flight_ = false;
@@ -256,8 +280,9 @@ std::vector<uint32_t> Bench::stored_entry(int bank, int table, int index) {
   return words;
 }
 
-void Bench::reset(int cycles) {
+void Bench::reset(int cycles, bool random_inputs) {
   in_reset_ = true;
+  random_inputs_ = random_inputs;
   top_->i_rst_n = 0;
   write_queue_.clear();
   read_queue_.clear();
@@ -275,6 +300,48 @@ void Bench::reset(int cycles) {
   for (int count = 0; count < cycles; ++count) step();
   top_->i_rst_n = 1;
   in_reset_ = false;
+  first_cycle_ = true;
+  if (random_inputs) clear_event_inputs();
+  random_inputs_ = false;
+}
+
+// Random values on every input, for cycles in reset
+void Bench::drive_random_inputs() {
+  top_->i_s_axil_awvalid = random(0, 1);
+  top_->i_s_axil_awaddr = uint32_t(random(0, 0xFFFF));
+  top_->i_s_axil_wvalid = random(0, 1);
+  top_->i_s_axil_wdata = random_word();
+  top_->i_s_axil_arvalid = random(0, 1);
+  top_->i_s_axil_araddr = uint32_t(random(0, 0xFFFF));
+  top_->i_s_axil_bready = random(0, 1);
+  top_->i_s_axil_rready = random(0, 1);
+  top_->i_table_ack = random(0, 1);
+  for (int word = 0; word < kTableWords; ++word) top_->i_table_rdata[word] = random_word();
+  top_->i_pkt_start_valid = random(0, 1);
+  top_->i_pkt_start_bank = random(0, 1);
+  top_->i_pkt_leave_valid = random(0, 1);
+  top_->i_pkt_leave_bank = random(0, 1);
+  top_->i_leave_verdict = uint64_t(random_word()) << 32 | random_word();
+  top_->i_leave_bytes = uint32_t(random(0, kBuild.beat_bytes));
+  top_->i_cand_count = uint32_t(random(0, (1 << (3 * kCandidateBits)) - 1));
+  top_->i_short_count = uint32_t(random(0, kShortEvents));
+  top_->i_confirmed_count = uint32_t(random(0, kLaneEvents * kBuild.lanes));
+  top_->i_cache_hit = random(0, 1);
+  top_->i_cache_miss = random(0, 1);
+  top_->i_axi_read_error = random(0, 1);
+  top_->i_axi_write_error = random(0, 1);
+  top_->i_table_chain_error = random(0, 1);
+}
+
+void Bench::clear_event_inputs() {
+  top_->i_leave_verdict = 0;
+  top_->i_leave_bytes = 0;
+  top_->i_cand_count = 0;
+  top_->i_short_count = 0;
+  top_->i_confirmed_count = 0;
+  top_->i_cache_hit = 0;
+  top_->i_cache_miss = 0;
+  top_->i_table_chain_error = 0;
 }
 
 int Bench::issue_write(uint16_t addr, uint32_t data) {
@@ -340,7 +407,15 @@ void Bench::step() {
   top_->i_pkt_leave_bank = leave_bank_;
   top_->i_axi_read_error = read_error_now_;
   top_->i_axi_write_error = write_error_now_;
+  if (in_reset_ && random_inputs_) drive_random_inputs();
   top_->eval();
+
+  // The three register-slave readies are high in the first cycle after reset
+  if (first_cycle_) {
+    first_cycle_ = false;
+    check(top_->o_s_axil_awready && top_->o_s_axil_wready && top_->o_s_axil_arready,
+          "register slave not ready in the first cycle after reset");
+  }
 
   if (in_reset_) {
     check(!top_->o_s_axil_awready && !top_->o_s_axil_wready && !top_->o_s_axil_arready &&
@@ -853,10 +928,10 @@ struct CounterEvents {
   bool miss = false;
   bool read_error = false;
   bool write_error = false;
+  int bank = 0;
 };
 
 const int kCounterCount = 23;
-const int kCandidateBits = kBuild.lanes == 4 ? 3 : 2;
 
 void drive_counters(Bench& bench, const CounterEvents& events) {
   Vthr_control* top = bench.top();
@@ -869,7 +944,23 @@ void drive_counters(Bench& bench, const CounterEvents& events) {
   top->i_cache_hit = events.hit;
   top->i_cache_miss = events.miss;
   bench.axi_errors(events.read_error, events.write_error);
-  if (events.leave) bench.leave_packet(0);
+  if (events.leave) bench.leave_packet(events.bank);
+}
+
+// Events of every kind, with a leave only from bank 0
+CounterEvents random_events(Bench& bench) {
+  CounterEvents events;
+  events.leave = bench.in_flight(0) > 0 && bench.random(0, 1) == 0;
+  events.verdict = uint64_t(bench.random_word()) << 32 | bench.random_word();
+  events.bytes = events.leave || bench.random(0, 1) ? uint32_t(bench.random(1, kBuild.beat_bytes)) : 0;
+  for (auto& count : events.candidates) count = uint32_t(bench.random(0, kBuild.lanes));
+  events.short_events = uint32_t(bench.random(0, kShortEvents));
+  events.confirmed = uint32_t(bench.random(0, kLaneEvents * kBuild.lanes));
+  events.hit = bench.random(0, 1);
+  events.miss = !events.hit && bench.random(0, 1);
+  events.read_error = bench.random(0, 9) == 0;
+  events.write_error = bench.random(0, 9) == 0;
+  return events;
 }
 
 void count_events(const CounterEvents& events, uint64_t* want) {
@@ -909,17 +1000,7 @@ void test_counters(Bench& bench) {
   bench.start_packet();
   bench.step();
   for (int cycle = 0; cycle < 5000; ++cycle) {
-    CounterEvents events;
-    events.leave = bench.in_flight(0) > 0 && bench.random(0, 1) == 0;
-    events.verdict = uint64_t(bench.random_word()) << 32 | bench.random_word();
-    events.bytes = events.leave || bench.random(0, 1) ? uint32_t(bench.random(1, kBuild.beat_bytes)) : 0;
-    for (auto& count : events.candidates) count = uint32_t(bench.random(0, kBuild.lanes));
-    events.short_events = uint32_t(bench.random(0, kShortEvents));
-    events.confirmed = uint32_t(bench.random(0, kLaneEvents * kBuild.lanes));
-    events.hit = bench.random(0, 1);
-    events.miss = !events.hit && bench.random(0, 1);
-    events.read_error = bench.random(0, 9) == 0;
-    events.write_error = bench.random(0, 9) == 0;
+    const CounterEvents events = random_events(bench);
     if (bench.in_flight(0) < 100 && bench.random(0, 1)) bench.start_packet();
     drive_counters(bench, events);
     count_events(events, want);
@@ -1117,6 +1198,188 @@ void test_reset_in_access(Bench& bench, Image& image) {
   table_command(bench, image, 0x41, 7, false);
 }
 
+// Tables that take commands
+const int kListedTables[] = {0x01, 0x02, 0x03, 0x10, 0x11, 0x20, 0x25, 0x2B, 0x30,
+                             0x32, 0x34, 0x35, 0x36, 0x38, 0x3A, 0x41, 0x42};
+
+// Reset state, an access in the first cycle, then checked traffic
+void check_after_reset(Bench& bench, Image& image, const std::string& where) {
+  // Read a register at its reset value while CTX_BASE_LO is written, both in the first cycle
+  const uint16_t reset_zero[] = {kCtrl,
+                                 kCtxBaseHi,
+                                 kTableSel,
+                                 kTableIndex,
+                                 kGenStatus,
+                                 kGenNumber,
+                                 kErrStatus,
+                                 kTableStatus,
+                                 uint16_t(kTableData + 4 * bench.random(0, kTableWords - 1)),
+                                 uint16_t(kCounterFirst + 4 * bench.random(0, 2 * kCounterCount - 1))};
+  const uint16_t first_read = reset_zero[bench.random(0, int(std::size(reset_zero)) - 1)];
+  const uint32_t base_lo = bench.random_word();
+  if (bench.random(0, 1)) bench.start_packet();
+  const int read_id = bench.issue_read(first_read);
+  const int write_id = bench.issue_write(kCtxBaseLo, base_lo);
+  bench.wait_done();
+  char name[80];
+  std::snprintf(name, sizeof name, "%s, first read of 0x%03x", where.c_str(), first_read);
+  bench.check(bench.read_response(read_id).resp == kOkay, std::string(name) + " answered an error");
+  bench.expect(bench.read_response(read_id).data, 0, name);
+  bench.check(bench.write_response(write_id).resp == kOkay, where + ", first write answered an error");
+
+  // Reload the configuration
+  image = Image();
+  image.ctx_base_lo = base_lo & ~0x7Fu;
+  image.ctrl = bench.random_word() & 3;
+  image.ctx_base_hi = bench.random_word();
+  bench.check(bench.write(kCtrl, image.ctrl).resp == kOkay, where + ", CTRL write");
+  bench.check(bench.write(kCtxBaseHi, image.ctx_base_hi).resp == kOkay, where + ", CTX_BASE_HI write");
+  compare_image(bench, image, where);
+  for (uint16_t addr : {kGenNumber, kGenStatus, kErrStatus, kTableStatus}) {
+    std::snprintf(name, sizeof name, "%s, register 0x%03x", where.c_str(), addr);
+    bench.expect(bench.read(addr).data, 0, name);
+  }
+  for (int index = 0; index < kCounterCount; ++index) {
+    const uint64_t value = read_counter(bench, index);
+    std::snprintf(name, sizeof name, "%s, counter %d reads %llu", where.c_str(), index,
+                  (unsigned long long)value);
+    bench.check(value == 0, name);
+  }
+
+  // Count events of this generation's packets
+  uint64_t want[kCounterCount] = {};
+  for (int cycle = 0; cycle < 40; ++cycle) {
+    const CounterEvents events = random_events(bench);
+    if (bench.in_flight(0) < 8 && bench.random(0, 1)) bench.start_packet();
+    drive_counters(bench, events);
+    count_events(events, want);
+    bench.step();
+  }
+  drive_counters(bench, CounterEvents{});
+  bench.idle(5);
+  for (int index = 0; index < kCounterCount; ++index) {
+    const uint64_t value = read_counter(bench, index);
+    std::snprintf(name, sizeof name, "%s, counter %d reads %llu, expected %llu", where.c_str(), index,
+                  (unsigned long long)value, (unsigned long long)want[index]);
+    bench.check(value == want[index], name);
+  }
+  bench.write(kErrStatus, 0xFFFFFFFF);
+
+  // Write and read back an entry of the shadow bank
+  const int table = kListedTables[bench.random(0, int(std::size(kListedTables)) - 1)];
+  const int index = bench.random(0, spec_depth(table) - 1);
+  table_command(bench, image, table, index, true);
+  table_command(bench, image, table, index, false);
+
+  // Swap, held only by packets started since the reset
+  const int extra = bench.random(0, 2);
+  for (int packet = 0; packet < extra; ++packet) {
+    bench.start_packet();
+    bench.step();
+  }
+  bench.check(bench.write(kGenCtrl, 1).resp == kOkay, where + ", swap refused");
+  bench.idle(4);
+  bench.expect(bench.read(kGenNumber).data, 1, where + ", GEN_NUMBER after a swap");
+  bench.expect(bench.read(kGenStatus).data, kGenValid | (bench.pending() ? kPending : 0),
+               where + ", GEN_STATUS after a swap with " + std::to_string(bench.in_flight(0)) + " packets");
+  for (int bank = 0; bank < 2; ++bank) {
+    while (bench.in_flight(bank) > 0) {
+      bench.leave_packet(bank);
+      bench.step();
+    }
+  }
+  bench.idle(4);
+  bench.expect(bench.read(kGenStatus).data, kGenValid, where + ", GEN_STATUS after the packets left");
+}
+
+// Fresh models, each reset for one cycle from its own random state
+void test_power_up(Bench& bench, uint32_t seed) {
+  const int kRuns = 10;
+  int random_outputs = 0;
+  for (int run = 0; run < kRuns; ++run) {
+    Bench fresh(seed * 2654435761u + uint32_t(run), seed * 40503u + uint32_t(run) + 1);
+    Vthr_control* top = fresh.top();
+    top->i_clk = 0;
+    top->i_rst_n = 0;
+    top->eval();
+    random_outputs += top->o_ctx_base != 0 || top->o_gen != 0;
+    fresh.reset(1, true);
+    Image image;
+    check_after_reset(fresh, image, "power-up " + std::to_string(run));
+    bench.absorb(fresh);
+  }
+  bench.select();
+
+  // A model that started from zeros would show nothing here
+  std::printf("  %d of %d models held configuration outputs other than zero before reset\n", random_outputs,
+              kRuns);
+  bench.check(random_outputs > 0, "no model started from random state");
+}
+
+// Accesses the register master may have under way when a reset comes
+void issue_random_access(Bench& bench) {
+  switch (bench.random(0, 5)) {
+    case 0: {
+      const int table = kListedTables[bench.random(0, int(std::size(kListedTables)) - 1)];
+      bench.issue_write(kTableSel, uint32_t(table));
+      bench.issue_write(kTableIndex, uint32_t(bench.random(0, spec_depth(table) - 1)));
+      bench.issue_write(kTableCmd, uint32_t(bench.random(1, 2)));
+      break;
+    }
+    case 1:
+      bench.issue_write(kGenCtrl, 1);
+      break;
+    case 2: {
+      const uint16_t writable[] = {kCtrl, kCtxBaseLo, kCtxBaseHi, kTableSel, kTableIndex, kErrStatus,
+                                   uint16_t(kTableData + 4 * bench.random(0, kTableWords - 1))};
+      bench.issue_write(writable[bench.random(0, int(std::size(writable)) - 1)], bench.random_word());
+      break;
+    }
+    case 3:
+      bench.issue_write(kCtrl, bench.random_word());
+      bench.issue_read(kCtrl);
+      break;
+    default:
+      bench.issue_read(uint16_t(4 * bench.random(0, kCounterLast / 4)));
+      break;
+  }
+}
+
+// One-cycle resets at random points of random traffic
+void test_reset_mid_traffic(Bench& bench, Image& image) {
+  const int kRounds = 50;
+  int cut_accesses = 0;
+  int cut_commands = 0;
+  int cut_packets = 0;
+  for (int round = 0; round < kRounds; ++round) {
+    bench.ack_delay_min = 1;
+    bench.ack_delay_max = bench.random(1, 300);
+    bench.ready_percent = bench.random(20, 100);
+    const int length = bench.random(1, 400);
+    for (int cycle = 0; cycle < length; ++cycle) {
+      if (bench.master_idle()) issue_random_access(bench);
+      CounterEvents events = random_events(bench);
+      events.bank = bench.random(0, 1);
+      events.leave = bench.in_flight(events.bank) > 0 && bench.random(0, 1) == 0;
+      if (bench.in_flight(0) + bench.in_flight(1) < 16 && bench.random(0, 1)) bench.start_packet();
+      drive_counters(bench, events);
+      bench.step();
+    }
+    cut_accesses += !bench.master_idle();
+    cut_commands += bench.ack_pending();
+    cut_packets += bench.in_flight(0) + bench.in_flight(1) > 0;
+
+    bench.reset(1, true);
+    bench.ack_delay_max = 20;
+    bench.ready_percent = 70;
+    check_after_reset(bench, image, "reset " + std::to_string(round));
+  }
+  std::printf("  %d resets: %d with a register access open, %d with a table request open, "
+              "%d with packets in flight\n",
+              kRounds, cut_accesses, cut_commands, cut_packets);
+  bench.check(cut_accesses > 0 && cut_commands > 0 && cut_packets > 0, "resets missed the traffic");
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -1124,7 +1387,7 @@ int main(int argc, char** argv) {
   const uint32_t seed = thr::seed_plusarg(argc, argv);
   std::printf("thr_control testbench, %s build, seed %u\n", kBuild.small ? "small" : "large", seed);
 
-  Bench bench(seed);
+  Bench bench(seed, seed);
   Image image;
   bench.reset(5);
 
@@ -1139,6 +1402,8 @@ int main(int argc, char** argv) {
       {"error_status", [&] { test_errors(bench); }},
       {"ctrl_timing", [&] { test_ctrl_timing(bench, image); }},
       {"reset_in_access", [&] { test_reset_in_access(bench, image); }},
+      {"power_up", [&] { test_power_up(bench, seed); }},
+      {"reset_mid_traffic", [&] { test_reset_mid_traffic(bench, image); }},
       {"counters", [&] { test_counters(bench); }},
   };
 
