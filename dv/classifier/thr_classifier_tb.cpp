@@ -29,6 +29,13 @@ constexpr uint8_t kOwnedTables[3] = {thr::kTableAddress, thr::kTablePortRange, t
 constexpr uint8_t kForeignTables[4] = {thr::kTableH3Seed, thr::kTableShort, thr::kTableRuleList,
                                        thr::kTableRule};
 
+// Entries of an owned table
+uint32_t table_entries(uint8_t table) {
+  if (table == thr::kTableAddress) return kBuild.addr_entries;
+  if (table == thr::kTablePortRange) return kBuild.port_ranges;
+  return kBuild.header_classes;
+}
+
 // Bit access for narrow and wide Verilator signals
 template <typename T>
 bool signal_bit(const T& value, int bit) {
@@ -130,7 +137,7 @@ class Bench {
   bool chance(int percent) { return int(random(100)) < percent; }
 
   // Clock and traffic
-  void reset(int cycles);
+  void reset(int cycles, bool random_inputs = false);
   void tick();
   void drive_header();
   void drive_table();
@@ -138,6 +145,7 @@ class Bench {
   void run_until_idle(const char* phase);
   void traffic(const char* phase, int records, int offer_percent, int ready_percent,
                int bank_mode);
+  void reset_round();
 
   // Tables
   void load_bank(bool bank);
@@ -145,6 +153,7 @@ class Bench {
   void queue_write(bool bank, uint8_t table, uint32_t index, const thr::TableWords& words);
   void queue_read(bool bank, uint8_t table, uint32_t index);
   void queue_foreign();
+  void queue_rewrite(bool bank);
   thr::TableWords random_address(bool bank, uint32_t index);
   thr::TableWords random_range(bool bank, uint32_t index);
   thr::TableWords random_class(bool bank, uint32_t index);
@@ -170,6 +179,7 @@ class Bench {
 
   // Header side
   bool in_reset_ = false;
+  bool random_inputs_ = false;
   bool offering_ = false;
   Record offered_;
   int records_left_ = 0;
@@ -199,6 +209,14 @@ class Bench {
   uint64_t min_ack_latency_ = UINT64_MAX;
   uint64_t max_ack_latency_ = 0;
   uint64_t acks_ = 0;
+
+  // One-cycle resets in traffic
+  int resets_ = 0;
+  int cut_records_ = 0;
+  int cut_requests_ = 0;
+  int repeated_writes_ = 0;
+  int first_cycle_accepts_ = 0;
+  std::vector<TableRequest> rewrites_;
 };
 
 // Apply one clock cycle, sampling handshakes before the edge
@@ -288,7 +306,18 @@ void Bench::drive_table() {
     shown.index = random(65536);
     for (auto& word : shown.words) word = uint32_t(rng_());
   }
-  dut_.i_table_req_valid = issue;
+
+  // Requests in reset must be dropped. One to an owned table names an entry, and a write
+  // carries the stored words, because whether RAM takes a write in reset is left open.
+  bool reset_request = in_reset_ && random_inputs_ && chance(50);
+  if (reset_request && chance(50)) {
+    shown.table = kOwnedTables[random(3)];
+    shown.index = random(table_entries(shown.table));
+    if (shown.write) shown.words = banks_[shown.bank].read(shown.table, shown.index);
+  } else if (reset_request) {
+    shown.table = kForeignTables[random(4)];
+  }
+  dut_.i_table_req_valid = issue || reset_request;
   dut_.i_table_write = shown.write;
   dut_.i_table_bank = shown.bank;
   dut_.i_table_id = shown.table;
@@ -398,11 +427,13 @@ void Bench::sample_outputs() {
   }
 }
 
-void Bench::reset(int cycles) {
+void Bench::reset(int cycles, bool random_inputs) {
   in_reset_ = true;
+  random_inputs_ = random_inputs;
   dut_.i_rst_n = 0;
   for (int i = 0; i < cycles; ++i) tick();
   in_reset_ = false;
+  random_inputs_ = false;
   dut_.i_rst_n = 1;
 
   // Reset discards every record and answer in flight
@@ -410,6 +441,56 @@ void Bench::reset(int cycles) {
   offering_ = false;
   outstanding_valid_ = false;
   last_progress_ = cycle_;
+}
+
+// Traffic on one bank while the other is rewritten, cut by a one-cycle reset
+void Bench::reset_round() {
+  bool bank = random(2);
+  offer_percent_ = 50 + int(random(51));
+  ready_percent_ = 30 + int(random(71));
+  bank_mode_ = bank;
+  records_left_ = 1000;
+  rewrites_.clear();
+  int requests = 2 + int(random(12));
+  for (int count = 0; count < requests; ++count) {
+    queue_rewrite(!bank);
+    uint8_t table = kOwnedTables[random(3)];
+    if (chance(30)) queue_read(bank, table, random(table_entries(table)));
+    if (chance(20)) queue_foreign();
+  }
+  int length = 1 + int(random(chance(70) ? 4 * requests : 150));
+  for (int cycle = 0; cycle < length; ++cycle) tick();
+  cut_records_ += offering_ || !scoreboard_.empty();
+  cut_requests_ += outstanding_valid_;
+
+  // A write cut by the reset may or may not be in RAM, so it is repeated first
+  bool unsure = outstanding_valid_ && outstanding_.owned && outstanding_.request.write;
+  TableRequest repeat = outstanding_.request;
+  reset(1, true);
+  ++resets_;
+  if (unsure) {
+    table_queue_.push_front(repeat);
+    ++repeated_writes_;
+  } else {
+    uint8_t table = kOwnedTables[random(3)];
+    queue_read(bank, table, random(table_entries(table)));
+    std::rotate(table_queue_.rbegin(), table_queue_.rbegin() + 1, table_queue_.rend());
+  }
+  table_gap_ = 0;
+
+  // Offer a record and a table request in the first cycle
+  records_left_ = 40 + int(random(60));
+  offered_ = make_record(bank);
+  offering_ = true;
+  tick();
+  first_cycle_accepts_ += !offering_;
+  run_until_idle("reset round");
+
+  // Read back the rewritten entries, then traffic on both banks
+  for (const TableRequest& request : rewrites_) queue_read(request.bank, request.table, request.index);
+  bank_mode_ = 2;
+  records_left_ = 100;
+  run_until_idle("reset round");
 }
 
 void Bench::run_until_idle(const char* phase) {
@@ -580,6 +661,32 @@ void Bench::queue_foreign() {
   table_queue_.push_back(request);
 }
 
+// New words for a random entry of one bank, remembered for a read-back
+void Bench::queue_rewrite(bool bank) {
+  thr::TableWords words;
+  uint8_t table;
+  uint32_t index;
+  switch (random(3)) {
+    case 0:
+      table = thr::kTableAddress;
+      index = random(kBuild.addr_entries);
+      words = random_address(bank, index);
+      break;
+    case 1:
+      table = thr::kTablePortRange;
+      index = random(kBuild.port_ranges);
+      words = random_range(bank, index);
+      break;
+    default:
+      table = thr::kTableClass;
+      index = random(kBuild.header_classes);
+      words = random_class(bank, index);
+      break;
+  }
+  queue_write(bank, table, index, words);
+  rewrites_.push_back(table_queue_.back());
+}
+
 void Bench::load_bank(bool bank) {
   for (uint32_t index = 0; index < uint32_t(kBuild.addr_entries); ++index) {
     queue_write(bank, thr::kTableAddress, index, random_address(bank, index));
@@ -708,9 +815,9 @@ int Bench::run() {
               kBuild.small ? "small" : "large", kBuild.header_classes, kBuild.addr_entries,
               kBuild.port_ranges);
 
-  // Reset with records offered
-  reset(kResetCycles);
-  std::printf("reset: done at cycle %" PRIu64 "\n", cycle_);
+  // Reset for one cycle from random state, with random records and table requests
+  reset(1, true);
+  std::printf("reset: one cycle, done at cycle %" PRIu64 "\n", cycle_);
 
   // Load both banks and read every entry back
   for (int bank = 0; bank < 2; ++bank) {
@@ -767,6 +874,21 @@ int Bench::run() {
   read_back(1);
   run_until_idle("read-back after reset");
   traffic("after reset", 2000, 80, 80, 2);
+
+  // One-cycle resets at random points
+  uint64_t rounds_start = cycle_;
+  int rounds_failed = failed_;
+  for (int round = 0; round < 40; ++round) reset_round();
+  std::printf("reset rounds: %d one-cycle resets in %" PRIu64 " cycles, %d with records in flight, "
+              "%d with a table request open, %d writes repeated, %d first-cycle records taken at "
+              "once, %d failures\n",
+              resets_, cycle_ - rounds_start, cut_records_, cut_requests_, repeated_writes_,
+              first_cycle_accepts_, failed_ - rounds_failed);
+  check(cut_records_ > 0 && cut_requests_ > 0, "no reset cut records and table requests");
+  check(min_ack_latency_ == max_ack_latency_, "ack latency not fixed across resets");
+  read_back(0);
+  read_back(1);
+  run_until_idle("read-back after reset rounds");
 
   int toggled = 0;
   for (int bit = 0; bit < kBuild.header_classes; ++bit) {
