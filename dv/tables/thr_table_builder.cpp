@@ -518,6 +518,30 @@ BuiltTables build_tables(const Build& build, const RuleSet& set, std::mt19937_64
 }
 
 RuleSet full_rule_set(const Build& build, std::mt19937_64& rng) {
+  return random_rule_set(build, {build.class_strings, build.short_entries, 3, build.rules}, rng);
+}
+
+std::vector<RuleSpec> random_rules(const Build& build, const RuleSet& set, int count, std::mt19937_64& rng) {
+  auto uniform = [&](uint32_t low, uint32_t high) {
+    return std::uniform_int_distribution<uint32_t>(low, high)(rng);
+  };
+  std::vector<RuleSpec> rules;
+  for (int id = 0; id < count; id++) {
+    RuleSpec rule{(uint32_t)id, uniform(0, build.header_classes - 1), {}};
+    uint32_t slots = uniform(1, 4);
+    std::set<uint32_t> chosen;
+    while (chosen.size() < slots) chosen.insert(uniform(0, set.strings.size() - 1));
+    for (uint32_t index : chosen) {
+      const StringSpec& spec = set.strings[index];
+      rule.slots.push_back({index, spec.lo, spec.hi});
+    }
+    std::shuffle(rule.slots.begin(), rule.slots.end(), rng);
+    rules.push_back(rule);
+  }
+  return rules;
+}
+
+RuleSet random_rule_set(const Build& build, const RuleSetShape& shape, std::mt19937_64& rng) {
   RuleSet set;
   auto uniform = [&](uint32_t low, uint32_t high) {
     return std::uniform_int_distribution<uint32_t>(low, high)(rng);
@@ -534,24 +558,12 @@ RuleSet full_rule_set(const Build& build, std::mt19937_64& rng) {
       n++;
     }
   };
-  add_strings(build.class_strings, 4, 7);
-  add_strings(build.class_strings, 8, 15);
-  add_strings(build.class_strings, 16, 64);
-  add_strings(build.short_entries, 1, 3);
+  add_strings(shape.bloom_strings, 4, 7);
+  add_strings(shape.bloom_strings, 8, 15);
+  add_strings(shape.bloom_strings, 16, 64);
+  add_strings(shape.short_strings, 1, shape.short_max_length);
 
-  // Rules of one to four distinct strings
-  for (int id = 0; id < build.rules; id++) {
-    RuleSpec rule{(uint32_t)id, uniform(0, build.header_classes - 1), {}};
-    uint32_t count = uniform(1, 4);
-    std::set<uint32_t> chosen;
-    while (chosen.size() < count) chosen.insert(uniform(0, set.strings.size() - 1));
-    for (uint32_t index : chosen) {
-      const StringSpec& spec = set.strings[index];
-      rule.slots.push_back({index, spec.lo, spec.hi});
-    }
-    std::shuffle(rule.slots.begin(), rule.slots.end(), rng);
-    set.rules.push_back(rule);
-  }
+  set.rules = random_rules(build, set, shape.rules, rng);
 
   // Address entries, both families
   for (int index = 0; index < build.addr_entries; index++) {

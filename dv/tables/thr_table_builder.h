@@ -78,6 +78,20 @@ struct BuiltTables {
 // Build every table of one bank, seeds drawn from rng
 BuiltTables build_tables(const Build& build, const RuleSet& set, std::mt19937_64& rng);
 
+// Sizes of a random rule set
+struct RuleSetShape {
+  int bloom_strings;              // strings of each Bloom class
+  int short_strings;
+  uint32_t short_max_length = 3;  // short strings are 1 to this many bytes
+  int rules;                      // IDs 0 upward
+};
+
+// Random tables of the given sizes, drawn as full tables are
+RuleSet random_rule_set(const Build& build, const RuleSetShape& shape, std::mt19937_64& rng);
+
+// Rules of one to four distinct strings of a set and random header classes, IDs 0 upward
+std::vector<RuleSpec> random_rules(const Build& build, const RuleSet& set, int count, std::mt19937_64& rng);
+
 // Random full tables as the specification defines them
 RuleSet full_rule_set(const Build& build, std::mt19937_64& rng);
 

@@ -77,7 +77,7 @@ bool Readiness::draw(std::mt19937_64& rng) {
   return percent >= 100 || rand_percent(rng) < static_cast<uint32_t>(percent);
 }
 
-Bench::Bench(uint64_t seed, bool small)
+Bench::Bench(uint64_t seed, bool small, uint32_t state_seed)
     : build_(small ? thr::Build::small_build() : thr::Build::large()), rng_(seed) {
   context_ = std::make_unique<VerilatedContext>();
   std::vector<const char*> args{"thr_tb"};
@@ -88,6 +88,10 @@ Bench::Bench(uint64_t seed, bool small)
   }
   context_->commandArgs(static_cast<int>(args.size()), args.data());
   if (!seeded) context_->randSeed(static_cast<int>(seed & 0x7fffffff));
+  if (state_seed) {
+    context_->randReset(2);
+    context_->randSeed(static_cast<int>(state_seed & 0x7fffffff));
+  }
   context_->fatalOnError(false);
   top_ = std::make_unique<Vthr_top>(context_.get(), "top");
   model_ = std::make_unique<thr::Model>(build_);
@@ -123,6 +127,9 @@ void Bench::begin_test(const std::string& test, uint64_t budget) {
 // Clock and reset
 
 void Bench::tick() {
+  // Point Verilator at this bench's context, since an assertion counts its failure in the
+  // context of the thread and another bench may have run or ended in between
+  Verilated::threadContextp(context_.get());
   drive();
   top_->i_clk = 0;
   top_->eval();

@@ -187,7 +187,9 @@ struct ReadySnapshot {
 
 class Bench {
  public:
-  Bench(uint64_t seed, bool small);
+  // A nonzero state_seed draws the power-up state of every register from that seed, whatever
+  // the plusargs say
+  Bench(uint64_t seed, bool small, uint32_t state_seed = 0);
   ~Bench();
 
   const thr::Build& build() const { return build_; }
@@ -373,9 +375,18 @@ struct FrameOptions {
   bool tcp_only = false;
 };
 Frame random_frame(std::mt19937_64& rng, const FrameOptions& options);
+
+// VLAN tags and option words of a TCP frame
+struct HeaderShape {
+  int tags = 0;              // up to two
+  int ip_option_words = 0;   // up to 10
+  int tcp_option_words = 0;  // up to 10
+
+  int bytes() const { return 14 + 4 * tags + 20 + 4 * ip_option_words + 20 + 4 * tcp_option_words; }
+};
 Frame tcp_frame(const std::array<uint8_t, 4>& src, const std::array<uint8_t, 4>& dst,
                 uint16_t src_port, uint16_t dst_port, uint32_t seq, uint8_t flags,
-                const std::vector<uint8_t>& payload, int pad_to = 0);
+                const std::vector<uint8_t>& payload, int pad_to = 0, const HeaderShape& shape = HeaderShape{});
 void set_beat_errors(Frame& frame, int beat_bytes, std::mt19937_64& rng, int percent);
 bool read_pcap(const std::string& path, std::vector<std::vector<uint8_t>>& frames,
                std::string& error);

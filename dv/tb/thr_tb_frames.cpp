@@ -225,14 +225,20 @@ Frame random_frame(std::mt19937_64& rng, const FrameOptions& options) {
 
 Frame tcp_frame(const std::array<uint8_t, 4>& src, const std::array<uint8_t, 4>& dst,
                 uint16_t src_port, uint16_t dst_port, uint32_t seq, uint8_t flags,
-                const std::vector<uint8_t>& payload, int pad_to) {
+                const std::vector<uint8_t>& payload, int pad_to, const HeaderShape& shape) {
   Writer out;
   for (int i = 0; i < 6; ++i) out.u8(0x02);
   for (int i = 0; i < 6; ++i) out.u8(0x04);
+
+  // Service tag outside a customer tag
+  for (int tag = 0; tag < shape.tags; ++tag) {
+    out.u16(shape.tags == 2 && tag == 0 ? 0x88A8 : 0x8100);
+    out.u16(static_cast<uint32_t>(100 + tag));
+  }
   out.u16(0x0800);
-  out.u8(0x45);
+  out.u8(0x40 | (5 + shape.ip_option_words));
   out.u8(0);
-  out.u16(static_cast<uint32_t>(40 + payload.size()));
+  out.u16(static_cast<uint32_t>(40 + 4 * (shape.ip_option_words + shape.tcp_option_words) + payload.size()));
   out.u16(1);
   out.u16(0x4000);
   out.u8(64);
@@ -240,20 +246,27 @@ Frame tcp_frame(const std::array<uint8_t, 4>& src, const std::array<uint8_t, 4>&
   out.u16(0);
   for (uint8_t b : src) out.u8(b);
   for (uint8_t b : dst) out.u8(b);
+
+  // Options of no-operation bytes
+  for (int i = 0; i < 4 * shape.ip_option_words; ++i) out.u8(0x01);
   out.u16(src_port);
   out.u16(dst_port);
   out.u32(seq);
   out.u32(0);
-  out.u8(5 << 4);
+  out.u8((5 + shape.tcp_option_words) << 4);
   out.u8(flags);
   out.u16(0xffff);
   out.u16(0);
   out.u16(0);
+  for (int i = 0; i < 4 * shape.tcp_option_words; ++i) out.u8(0x01);
   out.bytes.insert(out.bytes.end(), payload.begin(), payload.end());
   while (static_cast<int>(out.bytes.size()) < pad_to) out.u8(0);
   Frame frame;
   frame.bytes = std::move(out.bytes);
   frame.summary = "ipv4/tcp seq " + std::to_string(seq) + ", payload " + std::to_string(payload.size());
+  if (shape.tags) frame.summary += ", " + std::to_string(shape.tags) + (shape.tags == 1 ? " tag" : " tags");
+  if (shape.ip_option_words) frame.summary += ", IP options " + std::to_string(4 * shape.ip_option_words);
+  if (shape.tcp_option_words) frame.summary += ", TCP options " + std::to_string(4 * shape.tcp_option_words);
   return frame;
 }
 

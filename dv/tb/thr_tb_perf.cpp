@@ -10,13 +10,7 @@
 
 namespace thr_tb {
 
-namespace {
-
-constexpr uint64_t kContextBase = 0x0000006c00000000ull;
-constexpr uint8_t kFlowNet = 16;
-
-// Full tables drawn from a fixed seed, so that every test of a run loads nearly the same image.
-// The short strings are the last ones the set draws, and the one-byte variant swaps only them.
+// The short strings are the last ones the set draws, and the one-byte variant swaps only them
 thr::RuleSet full_set(Bench& bench, bool one_byte_short) {
   std::mt19937_64 rng(bench.table_seed ^ 0x5eed);
   thr::RuleSet set = thr::full_rule_set(bench.build(), rng);
@@ -33,6 +27,11 @@ thr::RuleSet full_set(Bench& bench, bool one_byte_short) {
   return set;
 }
 
+namespace {
+
+constexpr uint64_t kContextBase = 0x0000006c00000000ull;
+constexpr uint8_t kFlowNet = 16;
+
 // Report a run's stalls and fail on any after warm-up
 void judge_run(Bench& bench, const std::string& run, const RunFigures& figures) {
   double rate = figures.cycles ? static_cast<double>(figures.beats) / figures.cycles : 0.0;
@@ -45,10 +44,11 @@ void judge_run(Bench& bench, const std::string& run, const RunFigures& figures) 
   bench.check(figures.cycles > 0 && figures.beats > 0, run + ": no beats measured after warm-up");
 }
 
-// Frame lengths of the full-rate runs, each run about the same number of bytes
+// Frame lengths of the full-rate runs
 struct LengthRun {
   std::string name;
-  int fixed_length;  // zero for random lengths
+  int fixed_length;    // zero for random lengths
+  uint64_t bytes = 0;  // zero for the bytes of every run of the set
 };
 
 const std::vector<LengthRun>& length_runs() {
@@ -60,14 +60,43 @@ const std::vector<LengthRun>& length_runs() {
   return runs;
 }
 
-// Full tables, active flows warm in the cache, one run per frame length
-void full_rate_runs(Bench& bench, bool one_byte_short) {
+// What a set of full-rate runs sends, each run about the same number of bytes
+struct RateRuns {
+  std::string tables;  // names the tables in each run's figures
+  std::vector<LengthRun> lengths = length_runs();
+  uint64_t run_bytes = 128 * 1024;
+  bool varied_headers = false;  // VLAN tags and IP and TCP options on every other flow
+  bool planted = true;          // a last run with the strings of one rule in every frame
+};
+
+// Figures of one measured run
+struct RunResult {
+  std::string name;
+  RunFigures figures;
+};
+
+// Give every other flow one or two VLAN tags, IP options or TCP options, so that the plain
+// flows still fit in the shortest frames
+void vary_headers(Bench& bench, std::vector<Flow>& flows) {
+  for (size_t i = 1; i < flows.size(); i += 2) {
+    HeaderShape& shape = flows[i].shape;
+    do {
+      shape.tags = static_cast<int>(bench.draw() % 3);
+      shape.ip_option_words = bench.draw() % 2 ? 0 : 1 + static_cast<int>(bench.draw() % 10);
+      shape.tcp_option_words = bench.draw() % 2 ? 0 : 1 + static_cast<int>(bench.draw() % 10);
+    } while (shape.tags + shape.ip_option_words + shape.tcp_option_words == 0);
+  }
+}
+
+// Full-rate runs on the given tables, with active flows warm in the cache, one run per frame length
+std::vector<RunResult> full_rate_runs(Bench& bench, const thr::RuleSet& set, const RateRuns& runs) {
   TestClock timer;
   const thr::Build& build = bench.build();
-  const thr::RuleSet set = full_set(bench, one_byte_short);
   full_rate_bring_up(bench, build_image(bench, set), kContextBase, true);
   const size_t flow_count = static_cast<size_t>(build.cache_entries);
   std::vector<Flow> flows = make_flows(bench, flow_count, kFlowNet);
+  if (runs.varied_headers) vary_headers(bench, flows);
+  const std::string prefix = runs.tables.empty() ? std::string() : runs.tables + ", ";
 
   // Warm every flow so that its context is cached
   bench.note("warming " + std::to_string(flow_count) + " flows");
@@ -77,71 +106,231 @@ void full_rate_runs(Bench& bench, bool one_byte_short) {
   uint64_t hits_before = bench.read_counter(THR_CNT_CACHE_HITS);
   uint64_t rules_before = bench.totals().rules;
 
-  // Same bytes per run whatever the frame length
-  const uint64_t run_bytes = 128 * 1024;
+  // Flows in a shuffled order, skipping those whose headers leave no payload in the frame
   std::vector<size_t> order(flows.size());
   std::iota(order.begin(), order.end(), 0);
   size_t next_flow = 0;
+  auto next = [&](size_t length) -> Flow& {
+    while (true) {
+      Flow& flow = flows[order[next_flow++ % order.size()]];
+      if (static_cast<size_t>(flow.header_bytes()) < length) return flow;
+    }
+  };
+
+  // Same bytes per run whatever the frame length
+  std::vector<RunResult> results;
   uint64_t failed_runs = 0;
-  for (const LengthRun& run : length_runs()) {
+  for (const LengthRun& run : runs.lengths) {
     std::shuffle(order.begin(), order.end(), bench.rng());
     uint64_t bytes = 0;
     size_t frames = 0;
-    while (bytes < run_bytes) {
+    std::set<uint32_t> used;
+    while (bytes < (run.bytes ? run.bytes : runs.run_bytes)) {
       size_t length = run.fixed_length ? static_cast<size_t>(run.fixed_length) : 64 + bench.draw() % (9000 - 64 + 1);
-      Flow& flow = flows[order[next_flow++ % order.size()]];
-      bench.send(flow.segment(random_bytes(bench, length - kHeaderBytes)));
+      Flow& flow = next(length);
+      bench.send(flow.segment(random_bytes(bench, length - flow.header_bytes())));
+      used.insert(flow.index);
       bytes += length;
       ++frames;
     }
-    bench.note(run.name + ": " + std::to_string(frames) + " frames, " + std::to_string(bytes) + " bytes over " +
-               std::to_string(std::min(frames, flows.size())) + " flows");
+    bench.note(prefix + run.name + ": " + std::to_string(frames) + " frames, " + std::to_string(bytes) +
+               " bytes over " + std::to_string(used.size()) + " flows");
     int failures = bench.failures();
     RunFigures figures = run_ingress(bench, kWarmupCycles);
-    judge_run(bench, run.name, figures);
+    judge_run(bench, prefix + run.name, figures);
     drain_reporting(bench);
     if (bench.failures() > failures) ++failed_runs;
+    results.push_back({prefix + run.name, figures});
   }
 
   // Count lookups over the runs
   uint64_t misses = bench.read_counter(THR_CNT_CACHE_MISSES) - misses_before;
   uint64_t hits = bench.read_counter(THR_CNT_CACHE_HITS) - hits_before;
-  figure(bench, std::to_string(hits) + " cache hits and " + std::to_string(misses) + " misses over the runs, " +
-                    std::to_string(bench.totals().rules - rules_before) + " rules fired in the model, " +
-                    std::to_string(failed_runs) + " of " + std::to_string(length_runs().size()) + " runs failed");
+  figure(bench, prefix + std::to_string(hits) + " cache hits and " + std::to_string(misses) +
+                    " misses over the runs, " + std::to_string(bench.totals().rules - rules_before) +
+                    " rules fired in the model, " + std::to_string(failed_runs) + " of " +
+                    std::to_string(runs.lengths.size()) + " runs failed");
 
   // Random payload fires almost no rule of full tables, so a last run plants the strings of one
   // random rule in every frame. Its stalls are only reported, since it is not the random-payload case.
-  rules_before = bench.totals().rules;
-  uint64_t bytes = 0;
-  size_t frames = 0;
-  while (bytes < 32 * 1024) {
-    size_t length = 512 + bench.draw() % (1514 - 512 + 1);
-    std::vector<uint8_t> payload = random_bytes(bench, length - kHeaderBytes);
-    const thr::RuleSpec& rule = set.rules[bench.draw() % set.rules.size()];
-    std::vector<uint8_t> planted;
-    for (const thr::SlotSpec& slot : rule.slots) {
-      const std::vector<uint8_t>& string = set.strings[slot.string_index].bytes;
-      planted.insert(planted.end(), string.begin(), string.end());
+  if (runs.planted) {
+    rules_before = bench.totals().rules;
+    uint64_t bytes = 0;
+    size_t frames = 0;
+    while (bytes < 32 * 1024) {
+      size_t length = 512 + bench.draw() % (1514 - 512 + 1);
+      Flow& flow = next(length);
+      std::vector<uint8_t> payload = random_bytes(bench, length - flow.header_bytes());
+      const thr::RuleSpec& rule = set.rules[bench.draw() % set.rules.size()];
+      std::vector<uint8_t> planted;
+      for (const thr::SlotSpec& slot : rule.slots) {
+        const std::vector<uint8_t>& string = set.strings[slot.string_index].bytes;
+        planted.insert(planted.end(), string.begin(), string.end());
+      }
+      size_t at = bench.draw() % (payload.size() - planted.size() + 1);
+      std::copy(planted.begin(), planted.end(), payload.begin() + static_cast<std::ptrdiff_t>(at));
+      bench.send(flow.segment(payload));
+      bytes += length;
+      ++frames;
     }
-    size_t at = bench.draw() % (payload.size() - planted.size() + 1);
-    std::copy(planted.begin(), planted.end(), payload.begin() + static_cast<std::ptrdiff_t>(at));
-    bench.send(flows[order[next_flow++ % order.size()]].segment(payload));
-    bytes += length;
-    ++frames;
+    RunFigures figures = run_ingress(bench, kWarmupCycles);
+    drain_reporting(bench);
+    uint64_t fired = bench.totals().rules - rules_before;
+    figure(bench, "planted run, " + std::to_string(frames) + " frames of 512 to 1,514 bytes with the strings of one "
+                  "rule each: " + std::to_string(fired) + " rules fired in the model, " + std::to_string(figures.stalls) +
+                      " ingress stall cycles after warm-up, " + fixed(figures.rate(), 3) + " beats per cycle, " +
+                      timer.text());
+    bench.check(fired > 0, "no planted rule fired in the model, so no rule could be missed");
   }
-  RunFigures figures = run_ingress(bench, kWarmupCycles);
-  drain_reporting(bench);
-  uint64_t fired = bench.totals().rules - rules_before;
-  figure(bench, "planted run, " + std::to_string(frames) + " frames of 512 to 1,514 bytes with the strings of one "
-                "rule each: " + std::to_string(fired) + " rules fired in the model, " + std::to_string(figures.stalls) +
-                    " ingress stall cycles after warm-up, " + fixed(figures.rate(), 3) + " beats per cycle, " +
-                    timer.text());
-  bench.check(fired > 0, "no planted rule fired in the model, so no rule could be missed");
 
   // Rules of random classes may never fire, so the string events measure the load
   bench.check(bench.totals().short_events + bench.totals().bloom_events > 0,
               "no string event in the model, so the correlator saw no load");
+  return results;
+}
+
+// Tables of one-byte short strings
+
+// (rule, slot) pairs per string of full tables, and slots per rule on average
+constexpr double kPairsPerString = 3.27;
+constexpr double kSlotsPerRule = 2.5;
+constexpr size_t kSameBankPairs = 19;
+
+// Beats measured in each run of the one-byte tables, more for short frames, whose headers make
+// the demand peak, so that a slow steady rate shows
+constexpr uint64_t kShortFrameBeats = 4000;
+constexpr uint64_t kLongFrameBeats = 2000;
+
+size_t one_byte_slots(const thr::RuleSet& set, const thr::RuleSpec& rule) {
+  return static_cast<size_t>(std::count_if(rule.slots.begin(), rule.slots.end(), [&](const thr::SlotSpec& slot) {
+    return set.strings[slot.string_index].bytes.size() == 1;
+  }));
+}
+
+// Spread the rule IDs at random over the whole range. With a modulus, exactly 19 (rule, slot) pairs
+// that name one-byte strings go on IDs of one residue, and no other rule takes that residue.
+void spread_rule_ids(Bench& bench, thr::RuleSet& set, uint32_t modulus) {
+  std::vector<uint32_t> ids(static_cast<size_t>(bench.build().rules));
+  std::iota(ids.begin(), ids.end(), 0);
+  std::shuffle(ids.begin(), ids.end(), bench.rng());
+  if (modulus == 0) {
+    for (size_t i = 0; i < set.rules.size(); ++i) set.rules[i].rule_id = ids[i];
+    return;
+  }
+  uint32_t residue = static_cast<uint32_t>(bench.draw() % modulus);
+  std::vector<uint32_t> same, other;
+  for (uint32_t id : ids) (id % modulus == residue ? same : other).push_back(id);
+
+  // Take rules with more one-byte slots first, because the small build has only 16 IDs of one
+  // residue mod 64
+  std::vector<size_t> order(set.rules.size());
+  std::iota(order.begin(), order.end(), 0);
+  std::shuffle(order.begin(), order.end(), bench.rng());
+  std::stable_sort(order.begin(), order.end(), [&](size_t a, size_t b) {
+    return one_byte_slots(set, set.rules[a]) > one_byte_slots(set, set.rules[b]);
+  });
+  size_t placed = 0;
+  size_t next_same = 0;
+  size_t next_other = 0;
+  for (size_t rule : order) {
+    size_t count = one_byte_slots(set, set.rules[rule]);
+    if (count > 0 && placed + count <= kSameBankPairs && next_same < same.size()) {
+      set.rules[rule].rule_id = same[next_same++];
+      placed += count;
+    } else {
+      set.rules[rule].rule_id = other[next_other++];
+    }
+  }
+  if (placed != kSameBankPairs) {
+    throw TestFailure("only " + std::to_string(placed) + " one-byte pairs fit on rule IDs of one residue mod " +
+                      std::to_string(modulus));
+  }
+}
+
+// Bloom strings and classifier tables that every one-byte table of a test shares, so that each
+// load rewrites mainly the short table and the rules. Each Bloom class holds as many strings as
+// the short table.
+thr::RuleSet one_byte_base(Bench& bench) {
+  const thr::Build& build = bench.build();
+  thr::RuleSetShape shape;
+  shape.bloom_strings = build.short_entries;
+  shape.short_strings = build.short_entries;
+  shape.short_max_length = 1;
+  shape.rules = 0;
+  return thr::random_rule_set(build, shape, bench.rng());
+}
+
+// Distinct one-byte strings in the short table and rules of random strings, as many as give each
+// string the (rule, slot) pairs of full tables on average
+thr::RuleSet one_byte_set(Bench& bench, const thr::RuleSet& base, uint32_t modulus) {
+  const thr::Build& build = bench.build();
+  const size_t shorts = static_cast<size_t>(build.short_entries);
+  thr::RuleSet set = base;
+  std::vector<uint8_t> bytes(256);
+  std::iota(bytes.begin(), bytes.end(), 0);
+  std::shuffle(bytes.begin(), bytes.end(), bench.rng());
+  for (size_t i = 0; i < shorts; ++i) set.strings[set.strings.size() - shorts + i].bytes = {bytes[i]};
+  int rules = static_cast<int>(kPairsPerString * static_cast<double>(set.strings.size()) / kSlotsPerRule);
+  set.rules = thr::random_rules(build, set, rules, bench.rng());
+  spread_rule_ids(bench, set, modulus);
+  return set;
+}
+
+// Pairs per string, and the most one-byte pairs that fall on one residue of the rule ID
+std::string pairs_text(const thr::RuleSet& set, uint32_t modulus) {
+  size_t pairs = 0;
+  std::map<uint32_t, size_t> by_residue;
+  for (const thr::RuleSpec& rule : set.rules) {
+    pairs += rule.slots.size();
+    by_residue[rule.rule_id % modulus] += one_byte_slots(set, rule);
+  }
+  size_t most = 0;
+  for (const auto& item : by_residue) most = std::max(most, item.second);
+  return fixed(static_cast<double>(pairs) / set.strings.size(), 2) + " (rule, slot) pairs per string, at most " +
+         std::to_string(most) + " one-byte pairs on one residue mod " + std::to_string(modulus);
+}
+
+// Several one-byte tables at line rate, among them one whose one-byte pairs crowd one residue of
+// the rule ID mod 32 and one mod 64
+void short_bytes_tables(Bench& bench) {
+  TestClock timer;
+  const thr::Build& build = bench.build();
+  std::vector<uint32_t> moduli(build.small ? 2 : 6, 0);
+  moduli.push_back(32);
+  moduli.push_back(64);
+
+  RateRuns runs;
+  const uint64_t short_run = (kShortFrameBeats + kWarmupCycles) * static_cast<uint64_t>(build.beat_bytes);
+  const uint64_t long_run = (kLongFrameBeats + kWarmupCycles) * static_cast<uint64_t>(build.beat_bytes);
+  runs.lengths = {{"64-byte frames", 64, short_run},     {"128-byte frames", 128, short_run},
+                  {"192-byte frames", 192, short_run},   {"256-byte frames", 256, short_run},
+                  {"512-byte frames", 512, long_run},    {"1,514-byte frames", 1514, long_run},
+                  {"9,000-byte frames", 9000, long_run}};
+  runs.varied_headers = true;
+  runs.planted = false;
+
+  RunResult worst{"", {}};
+  double worst_rate = 2.0;
+  const thr::RuleSet base = one_byte_base(bench);
+  for (size_t table = 0; table < moduli.size(); ++table) {
+    TestClock table_timer;
+    uint32_t modulus = moduli[table];
+    thr::RuleSet set = one_byte_set(bench, base, modulus);
+    runs.tables = "table " + std::to_string(table + 1) +
+                  (modulus ? ", IDs crowded mod " + std::to_string(modulus) : std::string(", random IDs"));
+    figure(bench, runs.tables + ": " + std::to_string(set.strings.size()) + " strings, " +
+                      std::to_string(set.rules.size()) + " rules, " + pairs_text(set, modulus ? modulus : 32));
+    for (const RunResult& result : full_rate_runs(bench, set, runs)) {
+      if (result.figures.rate() < worst_rate) {
+        worst_rate = result.figures.rate();
+        worst = result;
+      }
+    }
+    bench.note(runs.tables + " done, " + table_timer.text());
+  }
+  figure(bench, "slowest of " + std::to_string(moduli.size() * runs.lengths.size()) + " runs: " + worst.name + ", " +
+                    fixed(worst_rate, 3) + " beats per cycle, " + std::to_string(worst.figures.stalls) +
+                    " stall cycles in " + std::to_string(worst.figures.beats) + " beats, " + timer.text());
 }
 
 // Every context missing: flows touched in the same order pass after pass, twice as many as the cache holds
@@ -462,9 +651,11 @@ void bloom_rate(Bench& bench) {
 
 }  // namespace
 
-void test_perf_full_tables(Bench& bench) { full_rate_runs(bench, false); }
+void test_perf_full_tables(Bench& bench) { full_rate_runs(bench, full_set(bench, false), RateRuns{}); }
 
-void test_perf_short_bytes(Bench& bench) { full_rate_runs(bench, true); }
+void test_perf_short_bytes(Bench& bench) { full_rate_runs(bench, full_set(bench, true), RateRuns{}); }
+
+void test_perf_short_bytes_tables(Bench& bench) { short_bytes_tables(bench); }
 
 void test_perf_context_miss(Bench& bench) { context_miss_runs(bench); }
 

@@ -6,6 +6,7 @@
 #include <dirent.h>
 #include <fstream>
 #include <functional>
+#include <numeric>
 #include <sstream>
 
 #include "Vthr_top.h"
@@ -17,6 +18,7 @@ namespace thr_tb {
 // Performance tests
 void test_perf_full_tables(Bench& bench);
 void test_perf_short_bytes(Bench& bench);
+void test_perf_short_bytes_tables(Bench& bench);
 void test_perf_context_miss(Bench& bench);
 void test_perf_all_hits(Bench& bench);
 void test_perf_all_hits_chain(Bench& bench);
@@ -1379,6 +1381,32 @@ void test_counters(Bench& bench) {
   random_traffic(bench, build_image(bench, quiet_rule_set(bench.rng())), 150, false);
 }
 
+// Release reset with a frame, a CTRL write and a CTRL read all offered in the first cycle after
+// it. Every ready output must be high in that cycle, the read must see the write, which goes
+// first, and no generation may be valid.
+void first_cycle_after_reset(Bench& bench, const Frame& frame, uint32_t ctrl) {
+  bench.send(frame);
+  bench.release_reset();
+  bench.start_write(THR_REG_CTRL, ctrl);
+  bench.start_read(THR_REG_CTRL);
+  bench.tick();
+  ReadySnapshot ready = bench.ready_snapshot();
+  const std::pair<const char*, bool> outputs[] = {
+      {"o_s_axis_tready", ready.ingress}, {"o_s_axil_awready", ready.aw}, {"o_s_axil_wready", ready.w},
+      {"o_s_axil_arready", ready.ar},     {"o_m_axi_bready", ready.b},   {"o_m_axi_rready", ready.r},
+  };
+  for (const auto& output : outputs) {
+    bench.check(output.second, std::string(output.first) + " low in the first cycle after reset");
+  }
+  while (bench.register_busy()) bench.tick();
+  bench.check(bench.last_write_resp() == kOkay, "CTRL write in the first cycle after reset refused");
+  bench.check(bench.last_read_resp() == kOkay && bench.last_read_data() == ctrl,
+              "CTRL read in the first cycle after reset returned " + hex(bench.last_read_data()) + ", expected " +
+                  hex(ctrl) + " since the write goes first");
+  bench.check(bench.reg_read(THR_REG_GEN_STATUS) == 0, "generation valid after reset");
+  bench.check(bench.reg_read(THR_REG_GEN_NUMBER) == 0, "GEN_NUMBER not zero after reset");
+}
+
 void test_reset_mid_traffic(Bench& bench) {
   std::vector<std::vector<uint8_t>> strings = draw_strings(bench);
   strings.push_back(std::vector<uint8_t>(5, 'A'));
@@ -1417,33 +1445,14 @@ void test_reset_mid_traffic(Bench& bench) {
   bench.assert_reset();
   bench.run(10);
 
-  // First cycle after reset: every handshake offered at once
+  // First cycle after reset
   FrameOptions options;
   options.max_length = 3000;
   Frame first = random_frame(bench.rng(), options);
-  bench.send(first);
-  bench.release_reset();
   bench.egress_ready = Readiness{};
   bench.match_ready = Readiness{};
   bench.memory().config() = ContextMemory::Config{};
-  bench.start_write(THR_REG_CTRL, THR_PUT(THR_CTRL_INSPECT_EN, 1));
-  bench.start_read(THR_REG_CTRL);
-  bench.tick();
-  ReadySnapshot ready = bench.ready_snapshot();
-  const std::pair<const char*, bool> outputs[] = {
-      {"o_s_axis_tready", ready.ingress}, {"o_s_axil_awready", ready.aw}, {"o_s_axil_wready", ready.w},
-      {"o_s_axil_arready", ready.ar},     {"o_m_axi_bready", ready.b},   {"o_m_axi_rready", ready.r},
-  };
-  for (const auto& output : outputs) {
-    bench.check(output.second, std::string(output.first) + " low in the first cycle after reset");
-  }
-  while (bench.register_busy()) bench.tick();
-  bench.check(bench.last_write_resp() == kOkay, "CTRL write in the first cycle after reset refused");
-  bench.check(bench.last_read_resp() == kOkay && bench.last_read_data() == THR_PUT(THR_CTRL_INSPECT_EN, 1),
-              "CTRL read in the first cycle after reset returned " + hex(bench.last_read_data()) +
-                  ", expected INSPECT_EN since the write goes first");
-  bench.check(bench.reg_read(THR_REG_GEN_STATUS) == 0, "generation valid after reset");
-  bench.check(bench.reg_read(THR_REG_GEN_NUMBER) == 0, "GEN_NUMBER not zero after reset");
+  first_cycle_after_reset(bench, first, THR_PUT(THR_CTRL_INSPECT_EN, 1));
   bench.drain();
   bench.check(bench.totals().flags[THR_VERDICT_NOT_INSPECTED_SHIFT] == 1,
               "model did not mark the first frame after reset NOT_INSPECTED");
@@ -1464,6 +1473,141 @@ void test_reset_mid_traffic(Bench& bench) {
   drain_reporting(bench);
   bench.check(bench.reset_output_errors == 0, "outputs were high in reset");
   bench.check(bench.totals().rules > 0, "no rule fired after the reset in the model");
+}
+
+// One-cycle resets
+
+constexpr uint8_t kResetNet = 24;
+
+// Distinct one-byte short strings, each named in slot 0 of four rules of the class that matches
+// every frame, with the rule IDs drawn from the whole range
+thr::RuleSet short_byte_rules(Bench& bench) {
+  const thr::Build& build = bench.build();
+  std::vector<uint8_t> bytes(256);
+  std::iota(bytes.begin(), bytes.end(), 0);
+  std::shuffle(bytes.begin(), bytes.end(), bench.rng());
+  std::vector<uint32_t> ids(static_cast<size_t>(build.rules));
+  std::iota(ids.begin(), ids.end(), 0);
+  std::shuffle(ids.begin(), ids.end(), bench.rng());
+  thr::RuleSet set;
+  for (uint32_t index = 0; index < static_cast<uint32_t>(build.short_entries); ++index) {
+    set.strings.push_back({{bytes[index]}, 0, kNoLimit});
+    for (uint32_t rule = 0; rule < 4; ++rule) {
+      set.rules.push_back(thr::RuleSpec{ids[4 * index + rule], 0, {{index}}});
+    }
+  }
+  set.classes.push_back(thr::ClassSpec{});
+  return set;
+}
+
+// TCP frame of 200 to 1,400 bytes of random payload on one of the flows
+Frame random_segment(Bench& bench, std::vector<Flow>& flows) {
+  Flow& flow = flows[bench.draw() % flows.size()];
+  size_t length = 200 + bench.draw() % 1201;
+  return flow.segment(random_bytes(bench, length - flow.header_bytes()));
+}
+
+// A CTRL write followed by a one-cycle reset, then repeated one-cycle resets while one-byte
+// strings fire hundreds of rules a frame
+void test_reset_one_cycle(Bench& bench) {
+  constexpr int kRounds = 10;
+  constexpr int kFramesBefore = 24;
+  constexpr int kFramesAfter = 20;
+  const uint32_t inspect = THR_PUT(THR_CTRL_INSPECT_EN, 1);
+  bench.check_reset_outputs = true;
+
+  // CTRL must read its reset value five cycles after a one-cycle reset
+  bench.reset();
+  bench.reg_write(THR_REG_CTRL, inspect);
+  bench.run(5);
+  bench.assert_reset();
+  bench.tick();
+  bench.release_reset();
+  bench.run(5);
+  uint32_t ctrl = bench.reg_read(THR_REG_CTRL);
+  bench.check(ctrl == 0, "CTRL reads " + hex(ctrl) + " five cycles after a one-cycle reset, expected 0");
+  bench.note("CTRL written to " + hex(inspect) + ", reads " + hex(ctrl) + " after a one-cycle reset");
+
+  // Tables of one-byte strings, inspection on and flow tracking off
+  bring_up(bench, build_image(bench, short_byte_rules(bench)), true, false);
+  std::vector<Flow> flows = make_flows(bench, 8, kResetNet);
+  uint64_t rules = 0;
+  for (int round = 0; round < kRounds; ++round) {
+    // Back-to-back frames, then CTRL cleared and a one-cycle reset while they flow
+    uint64_t dropped = bench.ingress_packets() - bench.egress_packets;
+    for (int i = 0; i < kFramesBefore; ++i) bench.send(random_segment(bench, flows));
+    uint64_t start = bench.cycle();
+    bench.run(100 + bench.draw() % 301);
+    bench.reg_write(THR_REG_CTRL, 0);
+    uint64_t wait = 10 + bench.draw() % 26;
+    bench.run(wait);
+    bench.check(!bench.ingress_idle(), "round " + std::to_string(round) + ": traffic ran out before the reset");
+    bench.note("round " + std::to_string(round) + ": one-cycle reset " + std::to_string(bench.cycle() - start) +
+               " cycles into the traffic and " + std::to_string(wait) + " after the CTRL write response, " +
+               std::to_string(bench.ingress_packets() - bench.egress_packets - dropped) + " packets inside");
+    bench.assert_reset();
+    bench.tick();
+    first_cycle_after_reset(bench, random_segment(bench, flows), inspect);
+
+    // New tables, then frames that must all leave
+    bench.load_tables(build_image(bench, short_byte_rules(bench)));
+    bench.swap();
+    bench.set_ctrl(true, false);
+    for (int i = 0; i < kFramesAfter; ++i) bench.send(random_segment(bench, flows));
+    drain_reporting(bench);
+    bench.check_counters();
+    bench.check(bench.totals().rules > 0, "round " + std::to_string(round) + ": no rule fired in the model");
+    rules += bench.totals().rules;
+  }
+  bench.check(bench.reset_output_errors == 0, "outputs were high in reset");
+  figure(bench, std::to_string(kRounds) + " one-cycle resets under traffic, " + std::to_string(rules) +
+                    " rules fired in the model after them");
+}
+
+// One-cycle reset straight from the random power-up state of a model of its own, then full tables
+// and traffic. The shard's model is only reset, so that the checks after the test find it idle.
+void test_reset_power_up(Bench& bench) {
+  constexpr uint64_t kBudget = 3000000;
+  const int power_ups = bench.build().small ? 2 : 1;
+  bench.reset();
+  for (int trial = 0; trial < power_ups; ++trial) {
+    TestClock timer;
+    uint32_t state_seed = 1 + static_cast<uint32_t>(bench.draw() % 0x7ffffffe);
+    Bench fresh(bench.draw(), bench.build().small, state_seed);
+    fresh.begin_test(bench.test(), kBudget);
+    fresh.check_reset_outputs = true;
+    fresh.note("power-up " + std::to_string(trial) + ", register state drawn from seed " +
+               std::to_string(state_seed));
+    fresh.assert_reset();
+    fresh.tick();
+    std::vector<Flow> flows = make_flows(fresh, 8, kResetNet);
+    first_cycle_after_reset(fresh, random_segment(fresh, flows), 0);
+
+    // Every table entry is written, since table RAM powers up with random contents
+    fresh.reg_write(THR_REG_CTX_BASE_LO, static_cast<uint32_t>(kContextBase));
+    fresh.reg_write(THR_REG_CTX_BASE_HI, static_cast<uint32_t>(kContextBase >> 32));
+    fresh.memory().set_region(kContextBase);
+    fresh.load_tables(build_image(fresh, full_set(fresh, true)));
+    fresh.swap();
+    fresh.set_ctrl(true, true);
+
+    // Segments of a few flows among frames of every kind
+    FrameOptions options;
+    options.max_length = 3000;
+    for (int i = 0; i < 60; ++i) {
+      fresh.send(i % 2 ? random_segment(fresh, flows) : random_frame(fresh.rng(), options));
+    }
+    drain_reporting(fresh);
+    fresh.check_counters();
+    fresh.check(fresh.reset_output_errors == 0, "outputs were high in reset");
+    figure(fresh, "power-up " + std::to_string(trial) + ": " + std::to_string(fresh.totals().packets) +
+                      " packets out, " + std::to_string(fresh.totals().rules) + " rules fired in the model, " +
+                      std::to_string(fresh.errors()) + " errors, " + timer.text());
+    if (fresh.failures() > 0) {
+      bench.error("power-up " + std::to_string(trial) + " from seed " + std::to_string(state_seed) + ": " +
+                  std::to_string(fresh.errors()) + " errors");
+    }
+  }
 }
 
 // Back-to-back frames of one length with every sink ready
@@ -2001,12 +2145,15 @@ const std::vector<Test>& tests() {
       {"random_traffic", test_random_traffic, 8000000},
       {"counters", test_counters, 3000000},
       {"reset_mid_traffic", test_reset_mid_traffic, 4000000},
+      {"reset_one_cycle", test_reset_one_cycle, 4000000},
+      {"reset_power_up", test_reset_power_up, 200000},
       {"throughput_64", test_throughput_64, 2000000},
       {"jumbo_then_small", test_jumbo_then_small, 2000000},
       {"latency_64", test_latency_64, 2000000},
       {"rules_basic", test_rules_basic, 8000000},
       {"perf_full_tables", test_perf_full_tables, 12000000},
       {"perf_short_bytes", test_perf_short_bytes, 12000000},
+      {"perf_short_bytes_tables", test_perf_short_bytes_tables, 30000000},
       {"perf_context_miss", test_perf_context_miss, 12000000},
       {"perf_all_hits", test_perf_all_hits, 6000000},
       {"perf_all_hits_chain", test_perf_all_hits_chain, 6000000},

@@ -108,6 +108,10 @@ inline thr::RuleSet string_rule_set(const std::vector<std::vector<uint8_t>>& str
   return set;
 }
 
+// Full tables drawn from a fixed seed, so that every test of a run loads nearly the same image,
+// optionally with a short table of distinct one-byte strings
+thr::RuleSet full_set(Bench& bench, bool one_byte_short);
+
 inline void drain_reporting(Bench& bench) {
   uint64_t next_report = bench.cycle() + 200000;
   while (bench.outstanding()) {
@@ -150,9 +154,12 @@ struct Flow {
   uint32_t seq = 0;
   uint32_t index = 0;
   size_t phase = 0;  // position in a repeated payload block
+  HeaderShape shape;
+
+  int header_bytes() const { return shape.bytes(); }
 
   Frame segment(const std::vector<uint8_t>& payload, uint8_t flags = 0x18, int pad_to = 0) {
-    Frame frame = tcp_frame(src, dst, src_port, dst_port, seq, flags, payload, pad_to);
+    Frame frame = tcp_frame(src, dst, src_port, dst_port, seq, flags, payload, pad_to, shape);
     seq += static_cast<uint32_t>(payload.size());
     frame.summary = "context " + std::to_string(index) + " " + frame.summary;
     return frame;
