@@ -34,12 +34,15 @@ random_flags 14 19
 random_traffic 106 35
 counters 51 15
 reset_mid_traffic 3 1
+reset_one_cycle 91 12
+reset_power_up 92 20
 throughput_64 1 1
 jumbo_then_small 1 1
 latency_64 1 1
 rules_basic 20 7
 perf_full_tables 129 22
 perf_short_bytes 19 10
+perf_short_bytes_tables 167 21
 perf_context_miss 15 5
 perf_bloom_rate 9 12
 perf_all_hits 54 13
