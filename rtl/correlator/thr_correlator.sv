@@ -414,7 +414,7 @@ module thr_correlator
         .o_rule_data (group_rdata)
     );
 
-    // Number the banks by rule ID mod 32
+    // Number the banks by rule ID mod SUB_BANKS
     for (genvar sub = 0; sub < GROUP_BANKS; sub++) begin : g_bank
       assign fire_valid[sub*RULE_COLUMNS+c] = group_fire_valid[sub];
       assign fire[sub*RULE_COLUMNS+c]       = group_fire[sub];

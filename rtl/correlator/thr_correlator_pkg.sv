@@ -15,9 +15,11 @@ package thr_correlator_pkg;
   localparam int LIST_ROW_W = RULE_LIST_W - LIST_BANK_W;
   localparam int COLUMN_RULE_W = RULE_ID_W - 2;
 
-  // Scoreboard geometry, rule ID mod 32 picks the bank, and column c of a rule-list
-  // word feeds the group of banks c, c + 4, ... c + 28
-  localparam int SUB_BANKS = 32;
+  // Scoreboard geometry, rule ID mod SUB_BANKS picks the bank, and column c of a
+  // rule-list word feeds the group of banks c, c + 4, and so on. A bank takes one update
+  // a cycle. The large build has 64, because with 32 the busiest bank of a one-byte short
+  // table often needs more than that.
+  localparam int SUB_BANKS = SMALL_BUILD ? 32 : 64;
   localparam int SUB_W = $clog2(SUB_BANKS);
   localparam int GROUP_BANKS = SUB_BANKS / RULE_COLUMNS;
   localparam int GROUP_W = $clog2(GROUP_BANKS);

@@ -29,7 +29,7 @@ module thr_correlator_rules
 
   localparam int IN_DEPTH = SMALL_BUILD ? 8 : 16;
   localparam int IN_COUNT_W = $clog2(IN_DEPTH + 1);
-  localparam int OUT_DEPTH = SMALL_BUILD ? 8 : 16;
+  localparam int OUT_DEPTH = 8;
   localparam int OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
   localparam int ARRIVAL_W = $clog2(LIST_BANKS + 1);
 
@@ -111,7 +111,10 @@ module thr_correlator_rules
     end
   end
 
-  // One queue per rule-list lane, holding this column of each word
+  // One queue per rule-list lane, holding this column of each word. The bank pick relies
+  // on each lane keeping its entries in packet order: the oldest packet at any head is
+  // one that its bank reaches by finishing the packets before it, so no head waits for
+  // an entry behind another.
   for (genvar lane = 0; lane < LIST_BANKS; lane++) begin : g_lane
     assign in_item[lane].tag    = push_tag_r;
     assign in_item[lane].update = i_entry[lane];

@@ -103,7 +103,7 @@ module thr_correlator_verdict
   // The packet of a new item needs its own vector, the second one while a close is in flight
   assign class_known = closing ? class_count >= CLASS_COUNT_W'(2) : class_valid;
 
-  // Pick the lowest bank with a completed rule in each column of banks c, c + 4, ... c + 28
+  // Pick the lowest bank with a completed rule in each column of banks c, c + 4, and so on
   always_comb begin
     logic [RULE_COLUMNS-1:0] seen;
     seen        = '0;
