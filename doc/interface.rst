@@ -1299,10 +1299,10 @@ given in the README.
      - 7.9, 32
      - 0.99, 16
    * - Scoreboard banks
-     - 32
+     - 64
      - 32
    * - Scoreboard updates per cycle, demand and capacity (one a bank)
-     - 14.6, 32
+     - 14.6, 64
      - 1.82, 32
 
 The throughput targets assume the rule lists of full tables, in which a string is named
@@ -1311,6 +1311,14 @@ the match stream carries one record per cycle. A table that names one-byte strin
 far more rules than that, or traffic that fires more rules, can run below one beat
 every cycle. The verdicts and match records stay exact, and the match stream then holds
 the rule correlator and, through it, ingress.
+
+Rule *r* is kept in scoreboard bank *r* mod 64 (small build *r* mod 32), and a bank takes
+one (rule, slot) update a cycle. On random payload a one-byte string needs up to 0.074
+updates a cycle for each pair that names it (large build, 160 to 192-byte frames), so the
+targets hold while no scoreboard bank holds more than 13 pairs that name one-byte
+strings. Rule IDs drawn at random can exceed that, and rule IDs that gather those pairs
+in one bank lower the rate further. With all of them in one bank a 256-byte frame takes
+about 118 cycles. The verdicts and match records stay exact.
 
 Latency
 ^^^^^^^
