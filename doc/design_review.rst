@@ -809,3 +809,89 @@ written, and the findings are G1 to G7.
      - Open. The lists must be taken again from the netlists of the flow's synthesis of
        this release. Until then the interface specification says which lists are stale.
      - None yet. ``make pnr`` writes the list of each unit it runs.
+
+Reset, bank load and input hold
+-------------------------------
+
+The cases below were found by a review of the released RTL and constraints, not by a
+review of a plan. Findings are numbered N1 to N4. N3 changed the structure of the rule
+correlator, and that change was reviewed before its RTL was written, with findings B1 to
+B3.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 10 30 26
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - N1. A one-cycle reset while the rule-list walker pushes entries. The registered
+       count of entries arriving at each scoreboard bank had no reset, so it kept the
+       entries of the reset cycle and added them to the first packet's bank totals. The
+       bank waited for entries that never came, no verdict was queued and ingress
+       stopped once 64 packets were inside. A reset of two cycles hid it, because the
+       walker is idle in the second one.
+     - Hang
+     - The count is reset. Every register without a reset in the RTL was read, and each
+       one left so is data read only under a valid that is reset.
+     - Top-level ``reset_one_cycle`` (ten one-cycle resets in traffic per build) and
+       ``reset_power_up``, which fail with ``a_load_total`` on the RTL before the fix.
+   * - N2. A one-cycle reset after a ``CTRL`` write, and a one-cycle reset at power-up.
+       Two properties compared values sampled before the reset with values after it,
+       because ``disable iff`` covers only the cycles in which reset is low, and failed
+       although the logic was right.
+     - False assertion
+     - Properties that sample earlier cycles are held off until every sampled cycle
+       lies after reset.
+     - Top-level ``reset_one_cycle`` and ``reset_power_up``, and the control test's
+       ``power_up`` and ``reset_mid_traffic``, which fail on the properties before the
+       fix. The classifier testbench's first reset is one cycle from random state.
+   * - N3. A one-byte short table whose 207 (rule, slot) pairs put 19 on one of the 32
+       scoreboard banks, 256-byte frames. The bank took an update every cycle, entries
+       for it at the lane heads blocked the other banks of its column group, and ingress
+       ran at 0.953 beats per cycle over 2,000 beats.
+     - Throughput
+     - The large build has 64 scoreboard banks, 16 per column group. The small build
+       keeps 32. The specification states the limit of 13 pairs a bank.
+     - Top-level ``perf_short_bytes_tables`` (eight tables in the large build, four in
+       the small one, every frame length). Its table with 19 pairs on one residue mod
+       64 still misses and is listed as a known failure.
+   * - N4. ``syn/thr_top.sdc`` gave the minimum input delay as the slow corner's 70 ps
+       clock-to-output, and ``make pnr`` used it at the fast corner too, where the flop
+       gives 34 to 37 ps. Every input-to-register hold check at BC was credited with
+       about 36 ps.
+     - Hidden hold at BC
+     - The minimum input delay is 33 ps, the fast corner's, at both corners.
+     - ``make pnr`` of every unit laid out in this release, at both corners.
+
+.. list-table:: Review of the 64-bank scoreboard
+   :header-rows: 1
+   :widths: 34 10 30 26
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - B1. 192-byte frames on a one-byte short table bring 6.9 short events a beat on
+       average, and a beat with nine or more needs a second transfer of eight, so the
+       correlator testbench's event stream gives 0.91 to 0.94 beats per cycle at 128 to
+       256 bytes whatever the banks.
+     - Throughput
+     - None in the correlator. The matcher's short queue lets a beat's events join the
+       newest queued transfer of their packet, so a burst waits there. The correlator
+       testbench reports its own rate from full transfers.
+     - Top-level ``perf_short_bytes`` and ``perf_short_bytes_tables``, both at every
+       frame length.
+   * - B2. Random rule IDs put more than 13 one-byte pairs on one of 64 banks in about
+       one full table in 2,500 (8 of 20,000 tables drawn as full tables), and 15 pairs
+       need 1.11 updates a cycle at 192-byte frames.
+     - Throughput
+     - The specification states the limit of 13 pairs a bank.
+     - Correlator testbench tables with 13, 14 and 15 pairs on one bank. The table with
+       15 is listed in the README's known issues.
+   * - B3. The plan's cost figures counted 1,024 finished flags instead of 512 and
+       described each old bank as two rows of four macros instead of two rows of two.
+     - Figures only
+     - Corrected before the RTL was written.
+     - ``make synth`` of the correlator (README, section Synthesis).
