@@ -47,6 +47,10 @@ const int kVecFirst[3] = {-6, -14, -63};
 const int kTailBytes = 63;
 const int kHitVecW = 58;
 const int kCandW = 584;
+const int kDescW = 60 + kEntryW;
+const int kPayloadW = 3 + kCountW + 8 * B;
+const int kTailRecW = 600;
+const int kTableReqW = 32 * thr::kTableWords + 26;
 const uint64_t kWatchdog = 200000;
 
 // Byte fields of wide signals
@@ -314,9 +318,10 @@ struct TableWrite {
 
 class Bench {
  public:
-  explicit Bench(uint64_t seed) : rng_(seed) {
+  explicit Bench(uint64_t seed, int reset_seed = 0) : rng_(seed) {
     context_ = std::make_unique<VerilatedContext>();
     context_->randReset(2);
+    if (reset_seed != 0) context_->randSeed(reset_seed);
     dut_ = std::make_unique<Vthr_matcher>(context_.get());
     tails_dut_.resize(kCacheEntries);
     tails_ref_.resize(kCacheEntries);
@@ -345,6 +350,75 @@ class Bench {
     dut_->i_rst_n = 0;
     for (int i = 0; i < 4; i++) tick();
     dut_->i_rst_n = 1;
+  }
+
+  // Hold reset for exactly one cycle with random values on every input. The table command
+  // driven in reset may write an entry of the spare bank, so that entry is written back
+  // from the testbench's bank and read again.
+  void reset_once(int spare_bank) {
+    resets++;
+    resets_in_traffic += !idle();
+    drop_traffic();
+
+    Vthr_matcher& d = *dut_;
+    d.i_rst_n = 0;
+    d.i_desc_valid = rng_() & 1;
+    random_bits(&d.i_desc[0], kDescW);
+    d.i_payload_valid = rng_() & 1;
+    random_bits(&d.i_payload[0], kPayloadW);
+    d.i_tail_read_ready = rng_() & 1;
+    d.i_tail_rsp_valid = rng_() & 1;
+    random_bits(&d.i_tail_rsp[0], kTailRecW);
+    d.i_tail_write_ready = rng_() & 1;
+    d.i_short_ready = rng_() & 1;
+    d.i_cand_ready = rng_() & 1;
+
+    thr::TableEntry target = random_entry();
+    uint32_t* w = &d.i_table_req[0];
+    random_bits(w, kTableReqW);
+    put_bits(w, 32 * thr::kTableWords, 16, target.index);
+    put_bits(w, 32 * thr::kTableWords + 16, 8, target.table);
+    put_bits(w, 32 * thr::kTableWords + 24, 1, spare_bank);
+    d.i_table_req_valid = rng_() & 1;
+
+    d.i_clk = 0;
+    d.eval();
+    d.i_clk = 1;
+    d.eval();
+    context_->timeInc(1);
+    cycle_++;
+    d.i_rst_n = 1;
+    d.i_desc_valid = 0;
+    d.i_payload_valid = 0;
+    d.i_tail_rsp_valid = 0;
+    d.i_table_req_valid = 0;
+
+    table_queue_.push_back({true, spare_bank, model_entry(spare_bank, target.table, target.index)});
+    table_queue_.push_back({false, spare_bank, read_entry(spare_bank, target.table, target.index)});
+    force_valid_ = true;
+  }
+
+  // Write entries of a bank again with the words the testbench holds for them, and read
+  // each back afterwards
+  void queue_rewrites(int bank, int count) {
+    std::vector<thr::TableEntry> entries;
+    for (int i = 0; i < count; i++) {
+      thr::TableEntry entry = random_entry();
+      entries.push_back(entry);
+      table_queue_.push_back({true, bank, model_entry(bank, entry.table, entry.index)});
+    }
+    for (const thr::TableEntry& entry : entries)
+      table_queue_.push_back({false, bank, read_entry(bank, entry.table, entry.index)});
+  }
+
+  // Start the counts of checks and failures again for the next phase of a test
+  void begin_phase() {
+    failures_ = 0;
+    checks_ = 0;
+  }
+
+  void run(uint64_t cycles) {
+    for (uint64_t i = 0; i < cycles && !idle(); i++) tick();
   }
 
   // Queue a bank's matcher tables
@@ -398,6 +472,46 @@ class Bench {
     entry.words[1] = banks_[bank].short_w1[index];
     auto [pointer, count] = short_list(banks_[bank].short_w2[index]);
     entry.words[2] = (uint32_t)pointer | (uint32_t)count << 16;
+    return entry;
+  }
+
+  // Entry as written to a bank, or as a read returns it
+  thr::TableEntry model_entry(int bank, uint8_t table, uint32_t index) const {
+    thr::TableEntry entry{};
+    entry.table = table;
+    entry.index = index;
+    const Bank& held = banks_[bank];
+    if (table == thr::kTableH3Seed) {
+      entry.words[0] = held.seeds[index];
+    } else if (table == thr::kTableShort) {
+      entry.words[0] = held.short_w0[index];
+      entry.words[1] = held.short_w1[index];
+      entry.words[2] = held.short_w2[index];
+    } else {
+      entry.words[0] = held.bloom[(table - 0x20) / 4][(table - 0x20) % 4][index];
+    }
+    return entry;
+  }
+
+  thr::TableEntry read_entry(int bank, uint8_t table, uint32_t index) const {
+    return table == thr::kTableShort ? short_entry(bank, index) : model_entry(bank, table, index);
+  }
+
+  // Seed, short or Bloom entry at random, with random words
+  thr::TableEntry random_entry() {
+    thr::TableEntry entry{};
+    int pick = rng_() % 3;
+    if (pick == 0) {
+      entry.table = thr::kTableH3Seed;
+      entry.index = rng_() % 896;
+    } else if (pick == 1) {
+      entry.table = thr::kTableShort;
+      entry.index = rng_() % kBuild.short_entries;
+    } else {
+      entry.table = 0x20 + rng_() % 12;
+      entry.index = rng_() % kBuild.bloom_words();
+    }
+    for (uint32_t& word : entry.words) word = rng_();
     return entry;
   }
 
@@ -483,6 +597,10 @@ class Bench {
   uint64_t short_events_bank[2] = {0, 0};
   uint64_t short_lists_nonzero = 0;
   uint64_t table_reads = 0;
+  int resets = 0;
+  int resets_in_traffic = 0;
+  int first_descs = 0;
+  int first_beats = 0;
 
  private:
   uint64_t short_counted_ = 0;
@@ -504,6 +622,11 @@ class Bench {
     drive();
     dut_->i_clk = 0;
     dut_->eval();
+    if (force_valid_) {
+      first_descs += dut_->i_desc_valid && dut_->o_desc_ready;
+      first_beats += dut_->i_payload_valid && dut_->o_payload_ready;
+      force_valid_ = false;
+    }
     sample();
     dut_->i_clk = 1;
     dut_->eval();
@@ -517,7 +640,7 @@ class Bench {
 
     // Descriptor
     d.i_desc_valid = 0;
-    if (!desc_queue_.empty() && (desc_held_ || desc_pace.draw(rng_))) {
+    if (!desc_queue_.empty() && (desc_held_ || force_valid_ || desc_pace.draw(rng_))) {
       const Packet& pkt = packets_[desc_queue_.front()];
       uint32_t* w = &d.i_desc[0];
       int e = kEntryW;
@@ -535,7 +658,7 @@ class Bench {
 
     // Payload beat
     d.i_payload_valid = 0;
-    if (!beat_queue_.empty() && (payload_held_ || payload_pace.draw(rng_))) {
+    if (!beat_queue_.empty() && (payload_held_ || force_valid_ || payload_pace.draw(rng_))) {
       const BeatRef& ref = beat_queue_.front();
       const Packet& pkt = packets_[ref.packet];
       uint32_t* w = &d.i_payload[0];
@@ -682,10 +805,32 @@ class Bench {
         fail("no table acknowledge");
         table_busy_ = false;
       }
-    } else if (!table_busy_ && d.o_table_ack) {
-      fail("table acknowledge without a command");
+    } else if (d.o_table_ack) {
+      fail(table_busy_ ? "table acknowledge in the cycle of its command" : "table acknowledge without a command");
     }
     if (table_busy_) table_wait_++;
+  }
+
+  // Forget the traffic in flight, whose results a reset discards, and queue again the
+  // table command that was not acknowledged
+  void drop_traffic() {
+    first_open_ = packets_.size();
+    desc_queue_.clear();
+    beat_queue_.clear();
+    desc_held_ = false;
+    payload_held_ = false;
+    responses_.clear();
+    release_checked_ = releases_expected_.size();
+    read_checked_ = reads_expected_.size();
+    reads_open_.clear();
+    if (table_busy_) table_queue_.push_front(table_cmd_);
+    table_busy_ = false;
+    short_counted_ = short_taken_;
+    for (int cls = 0; cls < 3; cls++) cand_counted_[cls] = cand_class[cls];
+  }
+
+  void random_bits(uint32_t* words, int width) {
+    for (int lsb = 0; lsb < width; lsb += 32) put_bits(words, lsb, std::min(32, width - lsb), rng_());
   }
 
   Packet* open_packet(uint16_t pkt_num, bool short_stream) {
@@ -856,6 +1001,7 @@ class Bench {
   std::deque<BeatRef> beat_queue_;
   bool desc_held_ = false;
   bool payload_held_ = false;
+  bool force_valid_ = false;
   std::deque<std::pair<uint64_t, TailRec>> responses_;
   uint64_t last_response_ = 0;
   std::vector<size_t> releases_expected_;
@@ -1013,6 +1159,30 @@ void load_full_bloom(Bench& bench) {
   bench.scramble_tails(0);
 }
 
+// Packet of random traffic on one flow of a few, with or without a tail
+Packet traffic_packet(std::mt19937_64& rng, uint32_t gen, int entries, bool tails,
+                      const std::vector<std::vector<uint8_t>>& strings, int& last_entry) {
+  Packet pkt;
+  pkt.gen = gen;
+  int pattern = rng() % 4;
+  pkt.entry = (pattern == 0) ? last_entry : (int)(rng() % entries);
+  last_entry = (pattern == 1) ? last_entry : pkt.entry;
+  if (tails) {
+    pkt.has_context = rng() % 8 != 0;
+    pkt.carry = pkt.has_context && rng() % 4 != 0;
+    pkt.advance = pkt.has_context && rng() % 5 != 0;
+    pkt.mac_error = rng() % 20 == 0;
+    pkt.truncated = rng() % 20 == 0;
+  }
+  pkt.parse_flags = rng() % 16;
+  pkt.flow_flags = rng() % 16;
+  pkt.split_last = rng() % 2;
+  int n = pick_length(rng);
+  if (tails && rng() % 3 == 0) n = rng() % 12;
+  pkt.payload = planted_payload(rng, n, strings);
+  return pkt;
+}
+
 // Traffic with or without tails on the random planted tables
 void run_traffic(Result& result, const char* name, uint64_t seed, int packets, int entries, bool tails, bool swaps) {
   announce(name, seed);
@@ -1034,26 +1204,7 @@ void run_traffic(Result& result, const char* name, uint64_t seed, int packets, i
   int last_entry = 0;
   for (int i = 0; i < packets && bench.failures() == 0; i++) {
     if (swaps && i > 0 && rng() % 40 == 0) gen++;
-    Packet pkt;
-    pkt.gen = gen;
-    int bank = gen & 1;
-    int pattern = rng() % 4;
-    pkt.entry = (pattern == 0) ? last_entry : (int)(rng() % entries);
-    last_entry = (pattern == 1) ? last_entry : pkt.entry;
-    if (tails) {
-      pkt.has_context = rng() % 8 != 0;
-      pkt.carry = pkt.has_context && rng() % 4 != 0;
-      pkt.advance = pkt.has_context && rng() % 5 != 0;
-      pkt.mac_error = rng() % 20 == 0;
-      pkt.truncated = rng() % 20 == 0;
-    }
-    pkt.parse_flags = rng() % 16;
-    pkt.flow_flags = rng() % 16;
-    pkt.split_last = rng() % 2;
-    int n = pick_length(rng);
-    if (tails && rng() % 3 == 0) n = rng() % 12;
-    pkt.payload = planted_payload(rng, n, strings[bank]);
-    bench.send(pkt);
+    bench.send(traffic_packet(rng, gen, entries, tails, strings[gen & 1], last_entry));
     if (i % 500 == 499) {
       printf("  %d packets sent, cycle %llu\n", i + 1, (unsigned long long)bench.cycle());
       fflush(stdout);
@@ -1322,6 +1473,70 @@ void run_empty_after_swap(Result& result, uint64_t seed) {
   report(result, "empty segments after a swap", bench);
 }
 
+// Resets of exactly one cycle from random state: at power-up, then at random points in
+// traffic, each followed by traffic from its first cycle on
+void run_resets(Result& result, uint64_t seed, int resets) {
+  announce("one-cycle power-up reset", seed);
+
+  // Draw the power-up state from this run's seed
+  Bench bench(seed, (int)(seed & 0x7fffffff));
+  auto& rng = bench.rng();
+  random_paces(bench);
+  bench.reset_once(rng() % 2);
+
+  // Load both banks, then run traffic across swaps
+  std::vector<std::vector<uint8_t>> strings[2];
+  for (int bank = 0; bank < 2; bank++) {
+    bench.queue_tables(bank, make_image(planted_rule_set(rng, strings[bank]), rng));
+    bench.queue_readback(bank, 20);
+  }
+  bench.drain();
+  uint32_t gen = 2 * (rng() % 1000);
+  bench.scramble_tails(gen);
+  int last_entry = 0;
+  for (int i = 0; i < 200; i++) {
+    if (i > 0 && rng() % 40 == 0) gen++;
+    bench.send(traffic_packet(rng, gen, 8, true, strings[gen & 1], last_entry));
+    if (rng() % 8 == 0) bench.drain();
+  }
+  bench.drain();
+  report(result, "one-cycle power-up reset", bench);
+  if (bench.hung()) return;
+
+  // Each round rewrites entries of the spare bank under traffic on the other, resets at a
+  // random cycle, sends new traffic on the same bank from the first cycle after reset
+  // while the spare bank's commands finish, and then swaps banks
+  const char* name = "one-cycle resets in traffic";
+  printf("%s: %d resets\n", name, resets);
+  fflush(stdout);
+  bench.begin_phase();
+  for (int round = 0; round < resets && bench.failures() == 0 && !bench.hung(); round++) {
+    int active = gen & 1;
+    int spare = 1 - active;
+    bench.queue_rewrites(spare, 4 + rng() % 12);
+    int packets = 2 + rng() % 16;
+    for (int i = 0; i < packets; i++) bench.send(traffic_packet(rng, gen, 8, true, strings[active], last_entry));
+    bench.run(1 + rng() % (8 * packets));
+    bench.reset_once(spare);
+
+    // Refill the tail array, as software clears the context region after a reset
+    bench.scramble_tails(gen);
+    for (int i = 0, count = 1 + rng() % 6; i < count; i++)
+      bench.send(traffic_packet(rng, gen, 8, true, strings[active], last_entry));
+    bench.drain();
+
+    gen++;
+    for (int i = 0, count = 4 + rng() % 12; i < count; i++)
+      bench.send(traffic_packet(rng, gen, 8, true, strings[gen & 1], last_entry));
+    bench.drain();
+  }
+  printf("  %d resets, %d with traffic or table commands in flight, descriptors taken in the first cycle after %d, "
+         "payload beats after %d\n",
+         bench.resets - 1, bench.resets_in_traffic, bench.first_descs, bench.first_beats);
+  if (bench.resets_in_traffic < (bench.resets - 1) / 2) bench.fail("fewer than half the resets hit traffic");
+  report(result, name, bench);
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -1329,16 +1544,19 @@ int main(int argc, char** argv) {
   uint64_t seed = 1;
   bool quick = false;
   bool flows_only = false;
+  bool resets_only = false;
   for (int i = 1; i < argc; i++) {
     std::string arg = argv[i];
     if (arg.rfind("--seed=", 0) == 0) seed = std::stoull(arg.substr(7));
     if (arg == "--quick") quick = true;
     if (arg == "--flows") flows_only = true;
+    if (arg == "--resets") resets_only = true;
   }
   printf("matcher testbench, %s build, seed %llu\n", kBuild.small ? "small" : "large", (unsigned long long)seed);
   Result result;
-  if (flows_only) {
-    run_flows(result, seed * 100 + 7, kCacheEntries, quick ? 1000 : 4000, 4);
+  if (flows_only || resets_only) {
+    if (flows_only) run_flows(result, seed * 100 + 7, kCacheEntries, quick ? 1000 : 4000, 4);
+    if (resets_only) run_resets(result, seed * 100 + 12, quick ? 20 : 100);
     printf("%d passed, %d failed\n", result.passed, result.failed);
     return result.failed == 0 ? 0 : 1;
   }
@@ -1354,6 +1572,7 @@ int main(int argc, char** argv) {
       [&] { run_tail_order(result, seed * 100 + 8); },
       [&] { run_empty_after_swap(result, seed * 100 + 9); },
       [&] { run_full(result, seed * 100 + 6, quick ? 100000 : 1000000); },
+      [&] { run_resets(result, seed * 100 + 12, quick ? 20 : 100); },
   };
 
   // Stop at the first hang, because every later run would wait out its own watchdog
