@@ -198,11 +198,22 @@ struct Reference {
 
 class Bench {
  public:
-  Bench(int argc, char** argv, uint64_t seed)
+  Bench(int argc, char** argv, uint64_t seed, bool one_cycle_reset = false)
       : rng_(seed), shadow_{thr::TableBank(kBuild), thr::TableBank(kBuild)} {
     context_ = std::make_unique<VerilatedContext>();
     context_->commandArgs(argc, argv);
+
+    // Draw the power-up state from this bench's own seed, apart from the first bench's
+    if (one_cycle_reset) {
+      context_->randReset(2);
+      context_->randSeed(int(seed & 0x7fffffff));
+    }
     top_ = std::make_unique<Vthr_verifier>(context_.get());
+    if (one_cycle_reset) {
+      thr::TableEntry target = random_entry();
+      reset_once(uniform(0, 1), target.table, target.index);
+      return;
+    }
     top_->i_rst_n = 0;
     top_->i_cand_valid = 0;
     top_->i_verified_ready = 0;
@@ -217,11 +228,70 @@ class Bench {
   std::mt19937_64& rng() { return rng_; }
   uint64_t cycle() const { return cycle_; }
   uint64_t chain_errors() const { return chain_errors_; }
+  bool cut() const { return cut_; }
   uint64_t bank_checks() const { return bank_checks_; }
   void clear_chain_errors() { chain_errors_ = 0; }
 
   int uniform(int low, int high) { return std::uniform_int_distribution<int>(low, high)(rng_); }
   bool chance(double p) { return std::bernoulli_distribution(p)(rng_); }
+
+  // Hold reset for exactly one cycle with random values on every input. The table command
+  // driven in reset goes to the given entry and may write it, so the caller writes it back.
+  void reset_once(int bank, uint8_t table, uint32_t index) {
+    top_->i_rst_n = 0;
+    top_->i_cand_valid = chance(0.5);
+    for (int lsb = 0; lsb < kBeatEnd + 1; lsb += 32) put(top_->i_cand, lsb, std::min(32, kBeatEnd + 1 - lsb), rng_());
+    top_->i_verified_ready = chance(0.5);
+    thr::TableWords words;
+    for (uint32_t& word : words) word = rng_();
+    drive_request(chance(0.5), bank, table, index, words);
+    top_->i_table_req_valid = chance(0.5);
+    top_->i_clk = 0;
+    top_->eval();
+    top_->i_clk = 1;
+    top_->eval();
+    cycle_++;
+    top_->i_rst_n = 1;
+    top_->i_cand_valid = 0;
+    top_->i_table_req_valid = 0;
+    confirmed_counted_ = 0;
+    events_delivered_ = 0;
+  }
+
+  // Verifier table entry at random
+  thr::TableEntry random_entry() {
+    thr::TableEntry entry{};
+    int cls = uniform(0, 2);
+    switch (uniform(0, 3)) {
+      case 0:
+        entry.table = thr::kTableH3Seed;
+        entry.index = uniform(0, 895);
+        break;
+      case 1:
+        entry.table = thr::kTableDispBase + cls;
+        entry.index = uniform(0, kBuild.buckets - 1);
+        break;
+      case 2:
+        entry.table = thr::kTableSigBase + cls;
+        entry.index = uniform(0, kBuild.buckets * kBucketEntries - 1);
+        break;
+      default:
+        entry.table = thr::kTableLinkBase + cls;
+        entry.index = uniform(0, kBuild.buckets - 1);
+    }
+    return entry;
+  }
+
+  // Let the registered count settle, then compare the strings it counted with the events
+  // delivered since the last reset
+  bool check_confirmed(std::string& error) {
+    tick();
+    tick();
+    if (confirmed_counted_ == events_delivered_) return true;
+    error = "confirmed count " + std::to_string(confirmed_counted_) + ", events delivered " +
+            std::to_string(events_delivered_);
+    return false;
+  }
 
   // Load one bank over the table bus and read a sample back
   bool load_bank(int bank, const thr::TableImage& image, std::string& error) {
@@ -265,7 +335,7 @@ class Bench {
 
   bool run(const std::vector<Beat>& beats, const Reference* refs, double in_rate, double out_rate,
            std::string& error, RunStats* stats = nullptr,
-           std::deque<std::pair<int, thr::TableEntry>>* writes = nullptr) {
+           std::deque<std::pair<int, thr::TableEntry>>* writes = nullptr, uint64_t stop_after = 0) {
     // Expected events and bank per packet from the reference
     std::deque<std::pair<uint32_t, std::vector<Event>>> expected;
     std::deque<int> expected_bank;
@@ -295,13 +365,24 @@ class Bench {
     int write_wait = -1;
     bool holding = false;
     RunStats local;
+    uint64_t start = cycle_;
+    cut_ = false;
     while (next < beats.size() || !expected.empty() || (writes && !writes->empty())) {
+      // Leave the rest in flight for a reset, with unacknowledged writes still queued
+      if (stop_after && cycle_ - start >= stop_after) {
+        top_->i_cand_valid = 0;
+        top_->i_table_req_valid = 0;
+        cut_ = true;
+        if (stats) *stats = local;
+        return true;
+      }
       if (++idle > kWatchdog) {
         error = "watchdog: no progress for " + std::to_string(kWatchdog) + " cycles";
         return false;
       }
 
       // Table writes share the cycle loop with traffic
+      bool requested = write_wait > 0;
       top_->i_table_req_valid = 0;
       if (writes && !writes->empty()) {
         if (write_wait < 0) {
@@ -322,6 +403,11 @@ class Bench {
       bool accepted = drive && top_->o_cand_ready;
       bool delivered = top_->o_verified_valid && top_->i_verified_ready;
       bool acked = top_->o_table_ack;
+      confirmed_counted_ += top_->o_confirmed_count;
+      if (acked && !requested) {
+        error = "table acknowledge without a request in an earlier cycle";
+        return false;
+      }
 
       if (accepted) {
         if (!started) local.first = cycle_;
@@ -400,6 +486,7 @@ class Bench {
             }
             last_end[event.id] = event.end;
             seen.push_back(event);
+            events_delivered_++;
           }
         }
       }
@@ -436,6 +523,7 @@ class Bench {
   void tick() {
     top_->i_clk = 0;
     top_->eval();
+    if (top_->i_rst_n) confirmed_counted_ += top_->o_confirmed_count;
     top_->i_clk = 1;
     top_->eval();
     cycle_++;
@@ -456,6 +544,12 @@ class Bench {
     bool owned = table != thr::kTableH3Seed;
     drive_request(write, bank, table, index, words);
     top_->i_table_req_valid = 1;
+    top_->i_clk = 0;
+    top_->eval();
+    if (top_->o_table_ack) {
+      error = "table acknowledge in the cycle of its request";
+      return false;
+    }
     tick();
     top_->i_table_req_valid = 0;
     for (int wait = 0; wait < 16; wait++) {
@@ -508,6 +602,9 @@ class Bench {
   uint64_t cycle_ = 0;
   uint64_t chain_errors_ = 0;
   uint64_t bank_checks_ = 0;
+  uint64_t confirmed_counted_ = 0;
+  uint64_t events_delivered_ = 0;
+  bool cut_ = false;
   thr::TableBank shadow_[2];
 };
 
@@ -955,6 +1052,90 @@ bool hide_chain_heads(thr::TableImage& image, std::set<uint32_t>& removed, std::
   return true;
 }
 
+using Report = std::function<void(const std::string&, bool, const std::string&)>;
+
+// Entry of a loaded image
+const thr::TableEntry& image_entry(const thr::TableImage& image, uint8_t table, uint32_t index) {
+  for (const thr::TableEntry& entry : image)
+    if (entry.table == table && entry.index == index) return entry;
+  printf("no entry %#x/%u in the image\n", table, index);
+  std::exit(2);
+}
+
+// Resets of exactly one cycle from random state: at power-up, then at random points in
+// traffic, each followed by traffic from its first cycle on
+void run_resets(int argc, char** argv, uint64_t seed, int rounds, const Report& report) {
+  printf("one-cycle resets: seed %llu\n", (unsigned long long)seed);
+  Bench bench(argc, argv, seed, true);
+  Reference refs[2];
+  thr::BuiltTables built[2];
+  uint32_t pkt_num = 0;
+  std::string error;
+  bool ok = true;
+
+  // Load both banks, then run traffic on both
+  for (int bank = 0; bank < 2 && ok; bank++) {
+    thr::RuleSet set = group_rule_set(bench, false);
+    ok = build(bench, set, built[bank], error) && bench.load_bank(bank, built[bank].image, error) &&
+         refs[bank].load(set, built[bank], error);
+  }
+  Bench::RunStats stats;
+  if (ok) {
+    auto beats = random_traffic(bench, refs, 200, pkt_num, true);
+    ok = bench.run(beats, refs, 0.8, 0.6, error, &stats) && bench.check_confirmed(error);
+    printf("  %llu candidates, %llu events in %llu packets\n", (unsigned long long)stats.candidates,
+           (unsigned long long)stats.events, (unsigned long long)stats.packets);
+    if (ok && stats.events == 0) ok = false, error = "no event confirmed";
+  }
+  report("one-cycle power-up reset", ok, error);
+
+  // Each round rewrites entries of the spare bank with their own words under traffic on
+  // the other bank, resets at a random cycle, sends new traffic on the same bank from the
+  // first cycle after reset while the spare bank's writes finish, and then swaps banks
+  int active = 0, in_traffic = 0, first_taken = 0;
+  uint64_t events = 0;
+  for (int round = 0; round < rounds && ok; round++) {
+    int spare = 1 - active;
+    std::deque<std::pair<int, thr::TableEntry>> writes;
+    std::vector<thr::TableEntry> written;
+    for (int count = bench.uniform(2, 12); count > 0; count--) {
+      thr::TableEntry pick = bench.random_entry();
+      written.push_back(image_entry(built[spare].image, pick.table, pick.index));
+      writes.push_back({spare, written.back()});
+    }
+    int packets = bench.uniform(2, 16);
+    auto beats = random_traffic(bench, refs, packets, pkt_num, false, active);
+    ok = bench.run(beats, refs, 0.9, 0.8, error, nullptr, &writes, bench.uniform(1, 12 * packets));
+    in_traffic += bench.cut();
+
+    // Write back the entry that the command in reset may have written
+    thr::TableEntry target = bench.random_entry();
+    bench.reset_once(spare, target.table, target.index);
+    written.push_back(image_entry(built[spare].image, target.table, target.index));
+    writes.push_back({spare, written.back()});
+
+    uint64_t start = bench.cycle();
+    beats = random_traffic(bench, refs, bench.uniform(1, 6), pkt_num, false, active);
+    ok = ok && bench.run(beats, refs, 1.0, 0.8, error, &stats, &writes);
+    first_taken += stats.first == start;
+    events += stats.events;
+
+    // Read the spare bank's entries back, then swap banks
+    for (const thr::TableEntry& entry : written)
+      if (ok && entry.table != thr::kTableH3Seed) ok = bench.read_back(spare, entry.table, entry.index, error);
+    active = spare;
+    beats = random_traffic(bench, refs, bench.uniform(4, 16), pkt_num, false, active);
+    ok = ok && bench.run(beats, refs, 0.9, 0.8, error, &stats) && bench.check_confirmed(error);
+    events += stats.events;
+    if (ok && round % 25 == 24) printf("  %d resets\n", round + 1);
+  }
+  printf("  %d resets, %d with traffic or table writes in flight, a beat taken in the first cycle after %d, "
+         "%llu events\n",
+         rounds, in_traffic, first_taken, (unsigned long long)events);
+  if (ok && in_traffic < rounds / 2) ok = false, error = "fewer than half the resets hit traffic";
+  report("one-cycle resets in traffic", ok, error);
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -962,7 +1143,8 @@ int main(int argc, char** argv) {
   for (int i = 1; i < argc; i++)
     if (std::string(argv[i]).rfind("+seed=", 0) == 0) seed = std::stoull(argv[i] + 6);
 
-  Bench bench(argc, argv, seed);
+  auto first = std::make_unique<Bench>(argc, argv, seed);
+  Bench& bench = *first;
   int passed = 0, failed = 0;
   auto report = [&](const std::string& name, bool ok, const std::string& error) {
     printf("%s: %s%s%s\n", name.c_str(), ok ? "pass" : "FAIL", ok ? "" : ": ", ok ? "" : error.c_str());
@@ -1369,6 +1551,11 @@ int main(int argc, char** argv) {
 
   report("bank checked on event transfers", bench.bank_checks() > 0,
          std::to_string(bench.bank_checks()) + " transfers");
+
+  // Close the first bench ahead of the resets' own, because Verilator keeps one current
+  // context a thread
+  first.reset();
+  run_resets(argc, argv, seed * 100 + 1, 100, report);
   printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
 }
