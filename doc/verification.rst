@@ -836,10 +836,14 @@ title that ``make test-flow`` prints for them.
      - ``c_counter_snapshot``, ``c_counter_snapshot_carry``
    * - Reset alone, in mid-traffic, and an access in the first cycle after it. Every
        ready and valid output is low during reset, and the readies are high in the
-       first cycle after it
-     - Top-level ``reset_mid_traffic``, control test ``reset_in_access``, flow scenario
-       "reset with every read slot busy and a write-back outstanding", classifier reset
-       phases
+       first cycle after it. One cycle of reset is a complete reset, also at power-up
+       from random state
+     - Top-level ``reset_mid_traffic``, ``reset_one_cycle`` and ``reset_power_up``,
+       control tests ``reset_in_access``, ``power_up`` and ``reset_mid_traffic``, flow
+       scenario "reset with every read slot busy and a write-back outstanding",
+       classifier reset phases and one-cycle reset rounds, matcher run "one-cycle
+       resets in traffic" and verifier tests "one-cycle power-up reset" and "one-cycle
+       resets in traffic"
      - Line and branch coverage of the reset branches
    * - At most 64 packets between first beat and verdict, at most 512 packets and 1,024
        beats in the packet buffer, and one cycle of hold after a one-beat frame
