@@ -7,8 +7,10 @@
 #include <cstdio>
 #include <cstdlib>
 #include <deque>
+#include <limits>
 #include <map>
 #include <memory>
+#include <numeric>
 #include <random>
 #include <set>
 #include <string>
@@ -150,13 +152,19 @@ struct Walk {
 
 class Bench {
  public:
-  explicit Bench(uint64_t seed) : rng_(seed), handshake_rng_(seed * 5 + 2), model_(kBuild) {
+  // The context takes the run's plusargs before the model is built, because the initial
+  // random state comes from its +verilator+rand+reset and +verilator+seed. A failed assertion
+  // is counted at the next drain instead of stopping the run.
+  Bench(uint64_t seed, int argc, char** argv)
+      : rng_(seed), handshake_rng_(seed * 5 + 2), model_(kBuild) {
     context_ = std::make_unique<VerilatedContext>();
+    context_->commandArgs(argc, argv);
+    context_->errorLimit(std::numeric_limits<int>::max());
     top_ = std::make_unique<Vthr_correlator>(context_.get());
     model_.set_ctrl(true, true);
   }
 
-  void reset();
+  void reset(int cycles = 8);
   void tick();
   bool load(const thr::RuleSet& set, int bank, int wrap_string = -1);
   bool readback(int bank, int samples);
@@ -167,7 +175,7 @@ class Bench {
                   bool read_error = false);
   std::vector<uint8_t> make_frame(const std::vector<uint8_t>& payload, bool tcp, uint32_t seq,
                                   uint16_t port, uint8_t tcp_flags = 0x10);
-  bool drain(const char* name);
+  bool drain(const char* name, bool stop_on_hang = true);
   void check(bool ok, const std::string& what);
   void swap_to(int bank);
 
@@ -192,6 +200,7 @@ class Bench {
   uint64_t most_short_ahead = 0;
   uint64_t most_verified_ahead = 0;
   uint64_t last_end_cycle = 0;
+  uint64_t last_short_event_cycle = 0;
   uint64_t cycles() const { return cycle_; }
   std::vector<uint64_t> verdict_cycles;
   size_t verdicts_seen = 0;
@@ -208,11 +217,18 @@ class Bench {
   uint64_t foreign_sent = 0;
   uint64_t wrapped_lists = 0;
   std::vector<Walk> walks;
-  void assertions(bool on) { context_->assertOn(on); }
+  void assertions(bool on) {
+    assertions_wanted_ = on;
+    context_->assertOn(on);
+  }
+  int output_ones();
+  // Assertion failures that the last drain counted
+  int drained_assertions = 0;
 
  private:
   void drive();
   void sample();
+  void forget_records();
 
   std::unique_ptr<VerilatedContext> context_;
   std::unique_ptr<Vthr_correlator> top_;
@@ -234,6 +250,8 @@ class Bench {
   std::map<uint16_t, uint64_t> end_order_;
   uint64_t last_record_order_ = 0;
   int reported_ = 0;
+  int assertions_seen_ = 0;
+  bool assertions_wanted_ = true;
 };
 
 void Bench::check(bool ok, const std::string& what) {
@@ -252,21 +270,56 @@ void Bench::tick() {
   top_->i_clk = 1;
   top_->eval();
   cycle_++;
+  context_->time(cycle_);
   drive();
   top_->eval();
+
+  // Silence an assertion that keeps failing, until the drain counts it
+  if (context_->errorCount() - assertions_seen_ >= kReportedFailures && context_->assertOn()) {
+    context_->assertOn(false);
+    std::printf("  assertions off after %d failures\n", kReportedFailures);
+  }
 }
 
-void Bench::reset() {
-  top_->i_rst_n = 0;
-  top_->i_short_valid = 0;
-  top_->i_verified_valid = 0;
-  top_->i_class_valid = 0;
-  top_->i_table_req_valid = 0;
-  top_->i_verdict_ready = 1;
-  top_->i_match_axis_tready = 1;
-  for (int i = 0; i < 8; ++i) tick();
+// Hold i_rst_n low for the given cycles. Every packet queued or in flight is dropped, and
+// the model restarts with no generation valid, as the block does.
+void Bench::reset(int cycles) {
+  short_q_.clear();
+  verified_q_.clear();
+  class_q_.clear();
+  expected_.clear();
+  forget_records();
+  short_taken_ = verified_taken_ = class_taken_ = false;
+  verdicts_seen = packets_queued_;
+  short_ends_delivered = verified_ends_delivered = packets_queued_;
+  model_.reset();
+  model_.set_ctrl(true, true);
+  model_.clear_contexts();
+
+  // Take nothing from the outputs while the state is undefined or being cleared
+  for (int n = 0; n < cycles; ++n) {
+    top_->i_rst_n = 0;
+    top_->i_short_valid = 0;
+    top_->i_verified_valid = 0;
+    top_->i_class_valid = 0;
+    top_->i_table_req_valid = 0;
+    top_->i_verdict_ready = 0;
+    top_->i_match_axis_tready = 0;
+    tick();
+  }
   top_->i_rst_n = 1;
-  tick();
+}
+
+// One bits on the data outputs before the first clock edge, which only a random initial
+// state sets
+int Bench::output_ones() {
+  top_->eval();
+  int ones = 0;
+  for (int bit = 0; bit < 32 * thr::kTableWords; ++bit)
+    ones += int(get_bits(top_->o_table_rdata, bit, 1));
+  for (int bit = 0; bit < 64; ++bit) ones += int(get_bits(top_->o_verdict, bit, 1));
+  for (int bit = 0; bit < 32; ++bit) ones += int(get_bits(top_->o_match_axis_tdata, bit, 1));
+  return ones;
 }
 
 // Put the head of every queue on the ports
@@ -330,6 +383,7 @@ void Bench::sample() {
   check(!top_->i_short_valid || top_->o_short_ready, "short stream held by the correlator");
   if (short_taken_) {
     if (short_q_.front().is_end) last_end_cycle = cycle_;
+    if (!short_q_.front().events.empty()) last_short_event_cycle = cycle_;
     short_ends_delivered += short_q_.front().is_end;
     short_q_.pop_front();
   }
@@ -782,8 +836,18 @@ void Bench::send_frame(const std::vector<uint8_t>& frame, bool mac_error, bool r
   records_wanted_ += result.rules.size();
 }
 
+void Bench::forget_records() {
+  records_.clear();
+  want_records_.clear();
+  closed_records_.clear();
+  last_record_pkt_ = -1;
+  end_order_.clear();
+  last_record_order_ = 0;
+  records_seen_ = records_wanted_ = 0;
+}
+
 // Run until every packet has its verdict, then compare the records
-bool Bench::drain(const char* name) {
+bool Bench::drain(const char* name, bool stop_on_hang) {
   // Packets behind the last one sent would never come, so no beat waits beyond it
   for (ShortBeat& beat : short_q_)
     beat.after_verified_ends = std::min(beat.after_verified_ends, packets_queued_);
@@ -795,14 +859,26 @@ bool Bench::drain(const char* name) {
          cycle_ - start < kWatchdogCycles)
     tick();
   for (int i = 0; i < 64; ++i) tick();
+  const int assertions = context_->errorCount();
+  drained_assertions = assertions - assertions_seen_;
+  check(assertions == assertions_seen_,
+        std::string(name) + ": " + std::to_string(assertions - assertions_seen_) +
+            " assertion failures");
+  assertions_seen_ = assertions;
+  context_->assertOn(assertions_wanted_);
   if (!expected_.empty() || records_seen_ < records_wanted_) {
     check(false, std::string(name) + ": watchdog expired with " +
                      std::to_string(expected_.size()) + " verdicts and " +
                      std::to_string(records_wanted_ - records_seen_) + " records outstanding");
 
-    // Stop at the first hang, because every later drain would wait out the watchdog too
-    std::printf("%d passed, %d failed\n", passed, failed);
-    std::exit(1);
+    // Stop at the first hang, because every later drain would wait out the watchdog too.
+    // A caller that resets the block next may go on instead.
+    if (stop_on_hang) {
+      std::printf("%d passed, %d failed\n", passed, failed);
+      std::exit(1);
+    }
+    forget_records();
+    return false;
   }
 
   // Every fired rule exactly once, nothing else
@@ -814,13 +890,7 @@ bool Bench::drain(const char* name) {
                            std::to_string(want.size()) + " expected");
   }
   check(records_seen_ == records_wanted_, std::string(name) + ": record total");
-  records_.clear();
-  want_records_.clear();
-  closed_records_.clear();
-  last_record_pkt_ = -1;
-  end_order_.clear();
-  last_record_order_ = 0;
-  records_seen_ = records_wanted_ = 0;
+  forget_records();
   return true;
 }
 
@@ -997,6 +1067,36 @@ thr::RuleSet worst_spread_set(std::mt19937_64& rng) {
   return set;
 }
 
+// One-byte short strings, each first in two rules on random IDs, most of which name one or
+// two more strings. Half of the rules have the class that never matches, so their walks
+// add no match records.
+thr::RuleSet reset_set(std::mt19937_64& rng) {
+  thr::RuleSet set = base_set();
+  std::vector<uint8_t> bytes(256);
+  std::iota(bytes.begin(), bytes.end(), 0);
+  std::shuffle(bytes.begin(), bytes.end(), rng);
+  const uint32_t strings = uint32_t(kBuild.short_entries);
+  for (uint32_t n = 0; n < strings; ++n) set.strings.push_back({{bytes[n]}, 0, 16383});
+
+  std::vector<uint32_t> ids(size_t(kBuild.rules));
+  std::iota(ids.begin(), ids.end(), 0);
+  std::shuffle(ids.begin(), ids.end(), rng);
+  size_t next = 0;
+  for (uint32_t first = 0; first < strings; ++first) {
+    for (int n = 0; n < 2; ++n) {
+      thr::RuleSpec rule{ids[next++], uint32_t(rng() % 2), {{first, 0, 16383}}};
+      const size_t slots = 1 + rng() % 3;
+      std::set<uint32_t> chosen = {first};
+      while (chosen.size() < slots) {
+        const uint32_t other = uint32_t(rng() % strings);
+        if (chosen.insert(other).second) rule.slots.push_back({other, 0, 16383});
+      }
+      set.rules.push_back(rule);
+    }
+  }
+  return set;
+}
+
 // Payload bytes of a frame of this length
 size_t payload_of(size_t frame_len) { return frame_len - 14 - 20 - 8; }
 
@@ -1050,6 +1150,90 @@ Figure measure(Bench& bench, const std::string& name, size_t frame_len, int pack
 const std::vector<std::pair<size_t, int>> kFrames = {
     {64, 150}, {128, 150}, {192, 150}, {256, 150}, {512, 150}, {1514, 60}, {9000, 10}};
 
+// Drain after a reset and report the outcome, which the FAIL lines may no longer show
+bool report_drain(Bench& bench, const std::string& name) {
+  const int failed = bench.failed;
+  const bool finished = bench.drain(name.c_str(), false);
+  if (bench.failed == failed) {
+    std::printf("  %s: exact\n", name.c_str());
+  } else {
+    std::printf("  %s: FAILED, %d failed checks, %d assertion failures%s\n", name.c_str(),
+                bench.failed - failed, bench.drained_assertions,
+                finished ? "" : ", watchdog expired");
+  }
+  return finished;
+}
+
+// Hold i_rst_n low for one cycle while the walker is busy, then load the tables again and
+// expect exact verdicts and records for new packets. The rounds stop at the first hang.
+void reset_in_flight(Bench& bench, uint64_t seed, int rounds) {
+  std::mt19937_64 rng(seed * 29 + 11);
+  auto uniform = [&](uint64_t low, uint64_t high) {
+    return std::uniform_int_distribution<uint64_t>(low, high)(rng);
+  };
+  auto send_random = [&](int packets) {
+    for (int n = 0; n < packets; ++n)
+      bench.send(random_bytes(rng, payload_of(uniform(64, 1514))), false, 0, 1000);
+  };
+  auto busy = [&]() {
+    return bench.cycles() - bench.last_short_event_cycle <= 2 &&
+           bench.short_ends_delivered > bench.verdicts_seen;
+  };
+  const thr::RuleSet set = reset_set(rng);
+  int bank = 0;
+  if (!bench.load(set, bank)) return;
+  for (int round = 1; round <= rounds; ++round) {
+    // Stream packets at full rate with the events of one payload beat a transfer
+    bench.swap_to(bank);
+    bench.dense_short = true;
+    send_random(60);
+    bench.dense_short = false;
+
+    // Wait a random time, then until events are arriving and a packet awaits its verdict.
+    // Later in the stream the match records back up and the walker waits for them.
+    const uint64_t start = bench.cycles();
+    const uint64_t delay = uniform(16, 100);
+    while (bench.cycles() - start < delay) bench.tick();
+    for (int n = 0; n < 200 && !busy(); ++n) bench.tick();
+    const std::string name = "reset round " + std::to_string(round);
+    std::printf("  %s at cycle %" PRIu64 " of the stream, packets awaiting verdicts %" PRIu64 "\n",
+                name.c_str(), bench.cycles() - start,
+                uint64_t(bench.short_ends_delivered - bench.verdicts_seen));
+    bench.check(busy(), name + ": no events in flight at the reset");
+    bench.reset(1);
+
+    // Packets that arrive before the tables are loaded again go uninspected
+    send_random(int(uniform(0, 3)));
+    bank ^= 1;
+    if (!bench.load(set, bank)) return;
+    bench.swap_to(bank);
+    send_random(40);
+    if (!report_drain(bench, name)) return;
+  }
+}
+
+// The first reset of a new model, from its random initial state, lasts one cycle
+void first_reset(uint64_t seed, int argc, char** argv, int& passed, int& failed) {
+  Bench bench(seed * 31 + 13, argc, argv);
+  std::mt19937_64 rng(seed * 37 + 15);
+  const int ones = bench.output_ones();
+  std::printf("  %d output bits set before the first clock edge\n", ones);
+  bench.check(ones > 0, "initial state not random, +verilator+rand+reset+2 missing");
+  bench.reset(1);
+  for (int n = 0; n < 3; ++n) bench.send(random_bytes(rng, 100), false, 0, 1000);
+  if (bench.load(reset_set(rng), 0)) {
+    bench.swap_to(0);
+    bench.dense_short = true;
+    for (int n = 0; n < 40; ++n) {
+      const size_t frame = std::uniform_int_distribution<size_t>(64, 1514)(rng);
+      bench.send(random_bytes(rng, payload_of(frame)), false, 0, 1000);
+    }
+    report_drain(bench, "first reset");
+  }
+  passed += bench.passed;
+  failed += bench.failed;
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -1060,7 +1244,7 @@ int main(int argc, char** argv) {
     if (arg.rfind("+seed=", 0) == 0) seed = std::stoull(arg.substr(6));
   }
   std::printf("correlator %s build, seed %" PRIu64 "\n", kBuildName, seed);
-  Bench bench(seed);
+  Bench bench(seed, argc, argv);
   bench.reset();
   std::vector<Figure> figures;
 
@@ -1333,6 +1517,10 @@ int main(int argc, char** argv) {
     bench.drain("worst spread");
   }
 
+  // One-cycle resets with the walker busy
+  std::printf("one-cycle reset in flight\n");
+  reset_in_flight(bench, seed, 10);
+
   // Walk rates of the Performance section's frame sizes
   std::printf("rule-list walk:\n");
   for (const auto* list : {&figures, &capacity})
@@ -1367,6 +1555,11 @@ int main(int argc, char** argv) {
     bench.check(met || (stream_bound && kept_up),
                 figure.name + ": below one beat a cycle and behind the short stream");
   }
-  std::printf("%d passed, %d failed\n", bench.passed, bench.failed);
-  return bench.failed == 0 ? 0 : 1;
+
+  // A new model whose first reset is a single cycle
+  std::printf("one-cycle first reset\n");
+  int passed = bench.passed, failed = bench.failed;
+  first_reset(seed, argc, argv, passed, failed);
+  std::printf("%d passed, %d failed\n", passed, failed);
+  return failed == 0 ? 0 : 1;
 }
