@@ -1067,6 +1067,102 @@ thr::RuleSet worst_spread_set(std::mt19937_64& rng) {
   return set;
 }
 
+// Bloom-class strings and one-byte short strings, as many in each class as the short table
+// holds, and enough rules of one to four strings on random IDs that a string is named by as
+// many (rule, slot) pairs as in full tables. With a modulus, exactly kCrowdedPairs of the
+// pairs that name one-byte strings are on rule IDs of one residue.
+constexpr double kPairsPerString = 3.27;
+constexpr double kSlotsPerRule = 2.5;
+constexpr int kCrowdedPairs = 19;
+
+thr::RuleSet line_rate_set(std::mt19937_64& rng, uint32_t modulus) {
+  thr::RuleSet set = thr::full_rule_set(kBuild, rng);
+  auto uniform = [&](uint32_t low, uint32_t high) {
+    return std::uniform_int_distribution<uint32_t>(low, high)(rng);
+  };
+
+  // Distinct strings of each Bloom class, lengths as in full tables
+  set.strings.clear();
+  std::set<std::vector<uint8_t>> seen;
+  const std::pair<uint32_t, uint32_t> lengths[3] = {{4, 7}, {8, 15}, {16, 64}};
+  for (const auto& [shortest, longest] : lengths) {
+    for (int n = 0; n < kBuild.short_entries;) {
+      std::vector<uint8_t> bytes(uniform(shortest, longest));
+      for (uint8_t& byte : bytes) byte = uint8_t(rng());
+      if (!seen.insert(bytes).second) continue;
+      set.strings.push_back({bytes, 0, 16383});
+      n++;
+    }
+  }
+
+  // Distinct one-byte short strings
+  std::vector<uint8_t> bytes(256);
+  std::iota(bytes.begin(), bytes.end(), 0);
+  std::shuffle(bytes.begin(), bytes.end(), rng);
+  for (int n = 0; n < kBuild.short_entries; ++n) set.strings.push_back({{bytes[n]}, 0, 16383});
+
+  // Rules of one to four distinct strings and a random class
+  const uint32_t strings = uint32_t(set.strings.size());
+  const int rules = int(std::lround(kPairsPerString * strings / kSlotsPerRule));
+  std::vector<int> short_pairs;
+  set.rules.clear();
+  for (int n = 0; n < rules; ++n) {
+    thr::RuleSpec rule{0, uniform(0, kBuild.header_classes - 1), {}};
+    const uint32_t count = uniform(1, 4);
+    std::set<uint32_t> chosen;
+    while (chosen.size() < count) chosen.insert(uniform(0, strings - 1));
+    int pairs = 0;
+    for (uint32_t index : chosen) {
+      rule.slots.push_back({index, 0, 16383});
+      pairs += set.strings[index].bytes.size() == 1;
+    }
+    std::shuffle(rule.slots.begin(), rule.slots.end(), rng);
+    set.rules.push_back(rule);
+    short_pairs.push_back(pairs);
+  }
+
+  // Spread the rule IDs over the whole range
+  std::vector<uint32_t> ids(size_t(kBuild.rules));
+  std::iota(ids.begin(), ids.end(), 0);
+  std::shuffle(ids.begin(), ids.end(), rng);
+  if (modulus == 0) {
+    for (int n = 0; n < rules; ++n) set.rules[size_t(n)].rule_id = ids[size_t(n)];
+    return set;
+  }
+
+  // Crowd one residue, taking the rules with the most one-byte pairs first, so that the
+  // few IDs of a residue in the small build still reach the count
+  const uint32_t residue = uniform(0, modulus - 1);
+  std::vector<uint32_t> on, off;
+  for (uint32_t id : ids) (id % modulus == residue ? on : off).push_back(id);
+  std::vector<int> order(static_cast<size_t>(rules), 0);
+  std::iota(order.begin(), order.end(), 0);
+  std::shuffle(order.begin(), order.end(), rng);
+  std::stable_sort(order.begin(), order.end(),
+                   [&](int a, int b) { return short_pairs[size_t(a)] > short_pairs[size_t(b)]; });
+  int crowded = 0;
+  size_t next_on = 0, next_off = 0;
+  for (int n : order) {
+    const int pairs = short_pairs[size_t(n)];
+    if (pairs > 0 && crowded + pairs <= kCrowdedPairs && next_on < on.size()) {
+      set.rules[size_t(n)].rule_id = on[next_on++];
+      crowded += pairs;
+    } else {
+      set.rules[size_t(n)].rule_id = off[next_off++];
+    }
+  }
+  return set;
+}
+
+// Most (rule, slot) pairs naming one-byte strings on the rule IDs of one residue
+int crowded_pairs(const thr::RuleSet& set, uint32_t modulus) {
+  std::vector<int> pairs(modulus, 0);
+  for (const auto& rule : set.rules)
+    for (const auto& slot : rule.slots)
+      pairs[rule.rule_id % modulus] += set.strings[slot.string_index].bytes.size() == 1;
+  return *std::max_element(pairs.begin(), pairs.end());
+}
+
 // One-byte short strings, each first in two rules on random IDs, most of which name one or
 // two more strings. Half of the rules have the class that never matches, so their walks
 // add no match records.
@@ -1146,9 +1242,114 @@ Figure measure(Bench& bench, const std::string& name, size_t frame_len, int pack
   return figure;
 }
 
+// Rate of a figure against one beat a cycle. Where the short stream itself needs more
+// transfers than the frame has beats, the miss is the stream's and stays listed as a known
+// issue of the block, and the correlator must then keep up with the stream.
+enum class Rate { kMet, kStreamBound, kMissed };
+
+Rate rate_of(const Figure& figure) {
+  const bool stream_bound = figure.transfers_per_packet > figure.beats_per_packet;
+  const bool kept_up = figure.cycles_per_packet <= 1.02 * figure.transfers_per_packet;
+  if (figure.cycles_per_packet <= figure.beats_per_packet) return Rate::kMet;
+  return stream_bound && kept_up ? Rate::kStreamBound : Rate::kMissed;
+}
+
+const char* rate_name(Rate rate) {
+  return rate == Rate::kMet ? "met" : rate == Rate::kStreamBound ? "MISSED, short stream bound"
+                                                                 : "MISSED";
+}
+
 // Frame sizes of the throughput target and the packets measured at each
 const std::vector<std::pair<size_t, int>> kFrames = {
     {64, 150}, {128, 150}, {192, 150}, {256, 150}, {512, 150}, {1514, 60}, {9000, 10}};
+
+// Random one-byte short tables with the list lengths of full tables, then the two worst
+// cases of rule IDs that share a residue
+void line_rate_sweep(Bench& bench, uint64_t seed, int tables) {
+  struct Row {
+    std::string name;
+    int mod32;
+    int mod64;
+    std::vector<Figure> figures;
+  };
+  std::vector<Row> rows;
+  std::mt19937_64 rng(seed * 23 + 9);
+  for (int table = 0; table < tables + 2; ++table) {
+    const uint32_t modulus = table < tables ? 0 : table == tables ? 32 : 64;
+    const thr::RuleSet set = line_rate_set(rng, modulus);
+    Row row;
+    row.name = modulus == 0 ? "random " + std::to_string(table + 1)
+                            : "crowded mod " + std::to_string(modulus);
+    row.mod32 = crowded_pairs(set, 32);
+    row.mod64 = crowded_pairs(set, 64);
+    size_t pairs = 0, short_pairs = 0;
+    for (const auto& rule : set.rules) {
+      pairs += rule.slots.size();
+      for (const auto& slot : rule.slots)
+        short_pairs += set.strings[slot.string_index].bytes.size() == 1;
+    }
+    std::printf("line-rate table %s: %zu rules, %zu pairs, %zu on one-byte strings, of which "
+                "at most %d on one ID residue mod 32 and %d mod 64\n",
+                row.name.c_str(), set.rules.size(), pairs, short_pairs, row.mod32, row.mod64);
+    if (modulus != 0)
+      bench.check(crowded_pairs(set, modulus) == kCrowdedPairs,
+                  row.name + ": one-byte pairs on the crowded residue");
+    if (!bench.load(set, 0)) continue;
+    bench.swap_to(0);
+    for (const auto& [frame, packets] : kFrames) {
+      Figure figure = measure(bench, "line-rate table " + row.name, frame, packets);
+      bench.check(rate_of(figure) != Rate::kMissed,
+                  figure.name + ": below one beat a cycle and behind the short stream");
+      row.figures.push_back(figure);
+    }
+    rows.push_back(row);
+  }
+
+  // Print cycles per packet for each table and frame, then the worst of each frame
+  std::printf("line rate, cycles per packet (+ short stream bound, * missed):\n");
+  std::printf("  %-24s", "frame bytes");
+  for (const auto& frame : kFrames) std::printf(" %9zu", frame.first);
+  std::printf("\n  %-24s", "beats");
+  for (const auto& frame : kFrames)
+    std::printf(" %9.0f", std::ceil(double(frame.first) / kBuild.beat_bytes));
+  std::printf("\n");
+  std::vector<const Figure*> worst(kFrames.size(), nullptr);
+  std::vector<const Row*> worst_row(kFrames.size(), nullptr);
+  for (const Row& row : rows) {
+    const std::string label = row.name + " (" + std::to_string(row.mod32) + ", " +
+                              std::to_string(row.mod64) + ")";
+    std::printf("  %-24s", label.c_str());
+    for (size_t n = 0; n < row.figures.size(); ++n) {
+      const Figure& figure = row.figures[n];
+      const Rate rate = rate_of(figure);
+      std::printf(" %8.2f%c", figure.cycles_per_packet,
+                  rate == Rate::kMet ? ' ' : rate == Rate::kStreamBound ? '+' : '*');
+      const double load = figure.cycles_per_packet / figure.beats_per_packet;
+      if (!worst[n] || load > worst[n]->cycles_per_packet / worst[n]->beats_per_packet) {
+        worst[n] = &figure;
+        worst_row[n] = &row;
+      }
+    }
+    std::printf("\n");
+  }
+  const Figure* overall = nullptr;
+  for (size_t n = 0; n < kFrames.size(); ++n) {
+    if (!worst[n]) continue;
+    const Figure& figure = *worst[n];
+    std::printf("  worst at %5zu bytes: %8.2f cycles per packet against %.0f beats, %.3f beats "
+                "per cycle, %.2f short transfers, table %s, %s\n",
+                figure.frame_len, figure.cycles_per_packet, figure.beats_per_packet,
+                figure.beats_per_packet / figure.cycles_per_packet, figure.transfers_per_packet,
+                worst_row[n]->name.c_str(), rate_name(rate_of(figure)));
+    if (!overall || figure.cycles_per_packet / figure.beats_per_packet >
+                        overall->cycles_per_packet / overall->beats_per_packet)
+      overall = &figure;
+  }
+  if (overall)
+    std::printf("  worst over %zu tables: %.3f beats per cycle, %s\n", rows.size(),
+                overall->beats_per_packet / overall->cycles_per_packet, overall->name.c_str());
+  bench.check(rows.size() == size_t(tables + 2), "line rate: a table failed to load");
+}
 
 // Drain after a reset and report the outcome, which the FAIL lines may no longer show
 bool report_drain(Bench& bench, const std::string& name) {
@@ -1239,9 +1440,11 @@ void first_reset(uint64_t seed, int argc, char** argv, int& passed, int& failed)
 int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
   uint64_t seed = 1;
+  int rate_tables = 20;
   for (int i = 1; i < argc; ++i) {
     std::string arg = argv[i];
     if (arg.rfind("+seed=", 0) == 0) seed = std::stoull(arg.substr(6));
+    if (arg.rfind("+rate_tables=", 0) == 0) rate_tables = std::stoi(arg.substr(13));
   }
   std::printf("correlator %s build, seed %" PRIu64 "\n", kBuildName, seed);
   Bench bench(seed, argc, argv);
@@ -1517,6 +1720,10 @@ int main(int argc, char** argv) {
     bench.drain("worst spread");
   }
 
+  // One-byte short tables with rule IDs anywhere
+  std::printf("line rate, one-byte short tables on random rule IDs\n");
+  line_rate_sweep(bench, seed, rate_tables);
+
   // One-cycle resets with the walker busy
   std::printf("one-cycle reset in flight\n");
   reset_in_flight(bench, seed, 10);
@@ -1540,19 +1747,14 @@ int main(int argc, char** argv) {
   std::printf("  %" PRIu64 " loaded lists ran past the last rule-list word\n", bench.wrapped_lists);
   bench.check(bench.wrapped_lists > 0, "no list ran past the last rule-list word");
 
-  // Every figure against one beat a cycle. Where the short stream itself needs more
-  // transfers than the frame has beats, the miss is the stream's and stays listed as a
-  // known issue of the block; the correlator must then keep up with the stream.
+  // Every figure against one beat a cycle
   std::printf("figures:\n");
   for (const Figure& figure : figures) {
-    const bool met = figure.cycles_per_packet <= figure.beats_per_packet;
-    const bool stream_bound = figure.transfers_per_packet > figure.beats_per_packet;
-    const bool kept_up = figure.cycles_per_packet <= 1.02 * figure.transfers_per_packet;
-    const char* verdict = met ? "met" : stream_bound && kept_up ? "MISSED, short stream bound" : "MISSED";
+    const Rate rate = rate_of(figure);
     std::printf("  %-45s %8.2f cycles per packet (%.0f beats, %.2f short transfers) %s\n",
                 figure.name.c_str(), figure.cycles_per_packet, figure.beats_per_packet,
-                figure.transfers_per_packet, verdict);
-    bench.check(met || (stream_bound && kept_up),
+                figure.transfers_per_packet, rate_name(rate));
+    bench.check(rate != Rate::kMissed,
                 figure.name + ": below one beat a cycle and behind the short stream");
   }
 
