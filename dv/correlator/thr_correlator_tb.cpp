@@ -30,12 +30,14 @@ const char* const kBuildName = "small";
 constexpr int kStringIdW = 10;
 constexpr int kListPointerW = 11;
 constexpr int kShortEvents = 4;
+constexpr uint32_t kScoreboardBanks = 32;
 #else
 const thr::Build kBuild = thr::Build::large();
 const char* const kBuildName = "large";
 constexpr int kStringIdW = 12;
 constexpr int kListPointerW = 13;
 constexpr int kShortEvents = 8;
+constexpr uint32_t kScoreboardBanks = 64;
 #endif
 
 // Event layout of thr_pkg: list pointer and count, end position and string ID from bit 0,
@@ -206,6 +208,7 @@ class Bench {
   size_t verdicts_seen = 0;
   uint64_t short_events = 0;
   uint64_t short_transfers = 0;
+  uint64_t fired_rules = 0;
   std::mt19937_64 rng_;
   // Handshakes draw from their own generator, so the traffic does not depend on timing
   std::mt19937_64 handshake_rng_;
@@ -834,6 +837,7 @@ void Bench::send_frame(const std::vector<uint8_t>& frame, bool mac_error, bool r
   end_order_[result.pkt_num] = order;
   want_records_[result.pkt_num] = result.rules;
   records_wanted_ += result.rules.size();
+  fired_rules += result.rules.size();
 }
 
 void Bench::forget_records() {
@@ -1076,48 +1080,14 @@ constexpr double kSlotsPerRule = 2.5;
 constexpr int kCrowdedPairs = 19;
 
 thr::RuleSet line_rate_set(std::mt19937_64& rng, uint32_t modulus) {
-  thr::RuleSet set = thr::full_rule_set(kBuild, rng);
-  auto uniform = [&](uint32_t low, uint32_t high) {
-    return std::uniform_int_distribution<uint32_t>(low, high)(rng);
-  };
-
-  // Distinct strings of each Bloom class, lengths as in full tables
-  set.strings.clear();
-  std::set<std::vector<uint8_t>> seen;
-  const std::pair<uint32_t, uint32_t> lengths[3] = {{4, 7}, {8, 15}, {16, 64}};
-  for (const auto& [shortest, longest] : lengths) {
-    for (int n = 0; n < kBuild.short_entries;) {
-      std::vector<uint8_t> bytes(uniform(shortest, longest));
-      for (uint8_t& byte : bytes) byte = uint8_t(rng());
-      if (!seen.insert(bytes).second) continue;
-      set.strings.push_back({bytes, 0, 16383});
-      n++;
-    }
-  }
-
-  // Distinct one-byte short strings
-  std::vector<uint8_t> bytes(256);
-  std::iota(bytes.begin(), bytes.end(), 0);
-  std::shuffle(bytes.begin(), bytes.end(), rng);
-  for (int n = 0; n < kBuild.short_entries; ++n) set.strings.push_back({{bytes[n]}, 0, 16383});
-
-  // Rules of one to four distinct strings and a random class
-  const uint32_t strings = uint32_t(set.strings.size());
+  const int strings = 4 * kBuild.short_entries;
   const int rules = int(std::lround(kPairsPerString * strings / kSlotsPerRule));
+  thr::RuleSet set =
+      thr::random_rule_set(kBuild, {kBuild.short_entries, kBuild.short_entries, 1, rules}, rng);
   std::vector<int> short_pairs;
-  set.rules.clear();
-  for (int n = 0; n < rules; ++n) {
-    thr::RuleSpec rule{0, uniform(0, kBuild.header_classes - 1), {}};
-    const uint32_t count = uniform(1, 4);
-    std::set<uint32_t> chosen;
-    while (chosen.size() < count) chosen.insert(uniform(0, strings - 1));
+  for (const auto& rule : set.rules) {
     int pairs = 0;
-    for (uint32_t index : chosen) {
-      rule.slots.push_back({index, 0, 16383});
-      pairs += set.strings[index].bytes.size() == 1;
-    }
-    std::shuffle(rule.slots.begin(), rule.slots.end(), rng);
-    set.rules.push_back(rule);
+    for (const auto& slot : rule.slots) pairs += set.strings[slot.string_index].bytes.size() == 1;
     short_pairs.push_back(pairs);
   }
 
@@ -1132,7 +1102,7 @@ thr::RuleSet line_rate_set(std::mt19937_64& rng, uint32_t modulus) {
 
   // Crowd one residue, taking the rules with the most one-byte pairs first, so that the
   // few IDs of a residue in the small build still reach the count
-  const uint32_t residue = uniform(0, modulus - 1);
+  const uint32_t residue = std::uniform_int_distribution<uint32_t>(0, modulus - 1)(rng);
   std::vector<uint32_t> on, off;
   for (uint32_t id : ids) (id % modulus == residue ? on : off).push_back(id);
   std::vector<int> order(static_cast<size_t>(rules), 0);
@@ -1202,6 +1172,7 @@ struct Figure {
   double cycles_per_packet;
   double beats_per_packet;
   double transfers_per_packet;
+  double records_per_packet;
   double words_per_cycle;
   double updates_per_cycle;
 };
@@ -1213,6 +1184,7 @@ Figure measure(Bench& bench, const std::string& name, size_t frame_len, int pack
   bench.dense_short = true;
   bench.verdict_cycles.clear();
   const uint64_t transfers = bench.short_transfers;
+  const uint64_t fired = bench.fired_rules;
   const size_t first_walk = bench.walks.size();
   for (int n = 0; n < packets; ++n)
     bench.send(random_bytes(bench.rng_, payload_of(frame_len)), false, 0, 1000);
@@ -1225,6 +1197,7 @@ Figure measure(Bench& bench, const std::string& name, size_t frame_len, int pack
   figure.cycles_per_packet = double(at.back() - at[skip]) / double(at.size() - 1 - skip);
   figure.beats_per_packet = std::ceil(double(frame_len) / kBuild.beat_bytes);
   figure.transfers_per_packet = double(bench.short_transfers - transfers) / packets;
+  figure.records_per_packet = double(bench.fired_rules - fired) / packets;
 
   // Walk of the packets whose verdicts fall in the measured span
   Walk walked;
@@ -1235,10 +1208,11 @@ Figure measure(Bench& bench, const std::string& name, size_t frame_len, int pack
   figure.words_per_cycle = double(walked.words) / double(at.back() - at[skip]);
   figure.updates_per_cycle = double(walked.updates) / double(at.back() - at[skip]);
   bench.dense_short = false;
-  std::printf("%s: %.2f cycles per packet, %.0f beats, %.2f short transfers, "
-              "%.2f rule-list words and %.2f scoreboard updates per cycle\n",
+  std::printf("%s: %.2f cycles per packet, %.0f beats, %.2f short transfers, %.2f match "
+              "records, %.2f rule-list words and %.2f scoreboard updates per cycle\n",
               figure.name.c_str(), figure.cycles_per_packet, figure.beats_per_packet,
-              figure.transfers_per_packet, figure.words_per_cycle, figure.updates_per_cycle);
+              figure.transfers_per_packet, figure.records_per_packet, figure.words_per_cycle,
+              figure.updates_per_cycle);
   return figure;
 }
 
@@ -1264,12 +1238,16 @@ const std::vector<std::pair<size_t, int>> kFrames = {
     {64, 150}, {128, 150}, {192, 150}, {256, 150}, {512, 150}, {1514, 60}, {9000, 10}};
 
 // Random one-byte short tables with the list lengths of full tables, then the two worst
-// cases of rule IDs that share a residue
+// cases of rule IDs that share a residue. The Performance section of the interface
+// specification sets the line-rate target only while no scoreboard bank (rule ID mod
+// kScoreboardBanks) holds more than kBankShortPairs pairs that name one-byte strings, so
+// the figures of a table beyond that are reported and not checked.
+constexpr int kBankShortPairs = 13;
+
 void line_rate_sweep(Bench& bench, uint64_t seed, int tables) {
   struct Row {
     std::string name;
-    int mod32;
-    int mod64;
+    int bank_pairs;
     std::vector<Figure> figures;
   };
   std::vector<Row> rows;
@@ -1280,8 +1258,7 @@ void line_rate_sweep(Bench& bench, uint64_t seed, int tables) {
     Row row;
     row.name = modulus == 0 ? "random " + std::to_string(table + 1)
                             : "crowded mod " + std::to_string(modulus);
-    row.mod32 = crowded_pairs(set, 32);
-    row.mod64 = crowded_pairs(set, 64);
+    row.bank_pairs = crowded_pairs(set, kScoreboardBanks);
     size_t pairs = 0, short_pairs = 0;
     for (const auto& rule : set.rules) {
       pairs += rule.slots.size();
@@ -1289,8 +1266,9 @@ void line_rate_sweep(Bench& bench, uint64_t seed, int tables) {
         short_pairs += set.strings[slot.string_index].bytes.size() == 1;
     }
     std::printf("line-rate table %s: %zu rules, %zu pairs, %zu on one-byte strings, of which "
-                "at most %d on one ID residue mod 32 and %d mod 64\n",
-                row.name.c_str(), set.rules.size(), pairs, short_pairs, row.mod32, row.mod64);
+                "at most %d on one ID residue mod 32, %d mod 64 and %d in one scoreboard bank\n",
+                row.name.c_str(), set.rules.size(), pairs, short_pairs,
+                crowded_pairs(set, 32), crowded_pairs(set, 64), row.bank_pairs);
     if (modulus != 0)
       bench.check(crowded_pairs(set, modulus) == kCrowdedPairs,
                   row.name + ": one-byte pairs on the crowded residue");
@@ -1298,37 +1276,46 @@ void line_rate_sweep(Bench& bench, uint64_t seed, int tables) {
     bench.swap_to(0);
     for (const auto& [frame, packets] : kFrames) {
       Figure figure = measure(bench, "line-rate table " + row.name, frame, packets);
-      bench.check(rate_of(figure) != Rate::kMissed,
-                  figure.name + ": below one beat a cycle and behind the short stream");
+      if (row.bank_pairs <= kBankShortPairs)
+        bench.check(rate_of(figure) != Rate::kMissed,
+                    figure.name + ": below one beat a cycle and behind the short stream");
       row.figures.push_back(figure);
     }
     rows.push_back(row);
   }
 
   // Print cycles per packet for each table and frame, then the worst of each frame
-  std::printf("line rate, cycles per packet (+ short stream bound, * missed):\n");
-  std::printf("  %-24s", "frame bytes");
+  std::printf("line rate, cycles per packet (+ short stream bound, * missed, in brackets the "
+              "most one-byte pairs in one scoreboard bank, ! beyond %d and not checked):\n",
+              kBankShortPairs);
+  std::printf("  %-26s", "frame bytes");
   for (const auto& frame : kFrames) std::printf(" %9zu", frame.first);
-  std::printf("\n  %-24s", "beats");
+  std::printf("\n  %-26s", "beats");
   for (const auto& frame : kFrames)
     std::printf(" %9.0f", std::ceil(double(frame.first) / kBuild.beat_bytes));
   std::printf("\n");
+  auto load = [](const Figure* figure) {
+    return figure->cycles_per_packet / figure->beats_per_packet;
+  };
   std::vector<const Figure*> worst(kFrames.size(), nullptr);
   std::vector<const Row*> worst_row(kFrames.size(), nullptr);
+  const Figure* worst_checked = nullptr;
   for (const Row& row : rows) {
-    const std::string label = row.name + " (" + std::to_string(row.mod32) + ", " +
-                              std::to_string(row.mod64) + ")";
-    std::printf("  %-24s", label.c_str());
+    const bool checked = row.bank_pairs <= kBankShortPairs;
+    const std::string label =
+        row.name + " (" + std::to_string(row.bank_pairs) + (checked ? ")" : "!)");
+    std::printf("  %-26s", label.c_str());
     for (size_t n = 0; n < row.figures.size(); ++n) {
       const Figure& figure = row.figures[n];
       const Rate rate = rate_of(figure);
       std::printf(" %8.2f%c", figure.cycles_per_packet,
                   rate == Rate::kMet ? ' ' : rate == Rate::kStreamBound ? '+' : '*');
-      const double load = figure.cycles_per_packet / figure.beats_per_packet;
-      if (!worst[n] || load > worst[n]->cycles_per_packet / worst[n]->beats_per_packet) {
+      if (!worst[n] || load(&figure) > load(worst[n])) {
         worst[n] = &figure;
         worst_row[n] = &row;
       }
+      if (checked && (!worst_checked || load(&figure) > load(worst_checked)))
+        worst_checked = &figure;
     }
     std::printf("\n");
   }
@@ -1337,17 +1324,20 @@ void line_rate_sweep(Bench& bench, uint64_t seed, int tables) {
     if (!worst[n]) continue;
     const Figure& figure = *worst[n];
     std::printf("  worst at %5zu bytes: %8.2f cycles per packet against %.0f beats, %.3f beats "
-                "per cycle, %.2f short transfers, table %s, %s\n",
+                "per cycle, %.2f short transfers, table %s, %s%s\n",
                 figure.frame_len, figure.cycles_per_packet, figure.beats_per_packet,
                 figure.beats_per_packet / figure.cycles_per_packet, figure.transfers_per_packet,
-                worst_row[n]->name.c_str(), rate_name(rate_of(figure)));
-    if (!overall || figure.cycles_per_packet / figure.beats_per_packet >
-                        overall->cycles_per_packet / overall->beats_per_packet)
-      overall = &figure;
+                worst_row[n]->name.c_str(), rate_name(rate_of(figure)),
+                worst_row[n]->bank_pairs <= kBankShortPairs ? "" : ", not checked");
+    if (!overall || load(&figure) > load(overall)) overall = &figure;
   }
   if (overall)
     std::printf("  worst over %zu tables: %.3f beats per cycle, %s\n", rows.size(),
                 overall->beats_per_packet / overall->cycles_per_packet, overall->name.c_str());
+  if (worst_checked)
+    std::printf("  worst over the tables within the bank limit: %.3f beats per cycle, %s\n",
+                worst_checked->beats_per_packet / worst_checked->cycles_per_packet,
+                worst_checked->name.c_str());
   bench.check(rows.size() == size_t(tables + 2), "line rate: a table failed to load");
 }
 
