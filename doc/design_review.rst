@@ -673,7 +673,7 @@ names the check that will show each fix.
        ``o_leave_bytes``, both from ``i_m_axis_tready``, into control. Control drives
        ``o_table_req_valid`` into the four table owners. The verifier drives
        ``o_cand_ready`` into the matcher. A buffer alone follows the register on
-       ``o_leave_verdict[60]``, ``o_gen[32]`` and ``o_table_req[601:600]``.
+       ``o_leave_verdict[60]``, ``o_gen[32]`` and ``o_table_req[633:632]``.
 
        The flow's synthesis stops on the classifier and the matcher, so their side is
        read from the RTL. The classifier gates ``o_header_ready``, ``o_class_valid``,
@@ -806,9 +806,11 @@ written, and the findings are G1 to G7.
        of the correlator's ``o_table_rdata``, which fit the netlists before the
        19-word table bus.
      - Stale figure
-     - Open. The lists must be taken again from the netlists of the flow's synthesis of
-       this release. Until then the interface specification says which lists are stale.
-     - None yet. ``make pnr`` writes the list of each unit it runs.
+     - The control unit's list was taken again by ``make pnr`` of both builds, with the
+       same counts and the table request bits at 633:632. The verifier's and the rule
+       correlator's are still open, and the interface specification says so.
+     - ``make pnr`` of the control unit (``port_paths.txt``). None yet for the verifier
+       and the rule correlator.
 
 Reset, bank load and input hold
 -------------------------------

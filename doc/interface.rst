@@ -1395,9 +1395,10 @@ writes the same list to ``port_paths.txt`` in each run folder. The flow adds a b
 every port during placement, so after layout at least that buffer lies between every
 port and its flop.
 
-The lists of the verifier, the rule correlator and the control unit were taken before
-the table bus grew to 19 data words and the string table was removed, and they have not
-been taken again, so their table bus bits and counts are those of that earlier netlist.
+The lists of the verifier and the rule correlator were taken before the table bus grew
+to 19 data words and the string table was removed, and they have not been taken again,
+so their table bus bits and counts are those of that earlier netlist. The rule
+correlator's list also predates its 64 scoreboard banks in the large build.
 
 The classifier and the matcher have no list. The flow's synthesis stops on both before
 mapping, because Yosys infers arrays of flops in them as memories above the flow's
@@ -1553,4 +1554,4 @@ other outputs with logic after their last register.
      - ``o_leave_verdict[60]``, ``o_m_axis_tuser[64:1]``
    * - Control
      - None
-     - ``o_gen[32]``, ``o_table_req[601:600]``
+     - ``o_gen[32]``, ``o_table_req[633:632]``

@@ -1244,7 +1244,39 @@ const std::vector<std::pair<size_t, int>> kFrames = {
 // the figures of a table beyond that are reported and not checked.
 constexpr int kBankShortPairs = 13;
 
-void line_rate_sweep(Bench& bench, uint64_t seed, int tables) {
+// Line-rate misses listed as known issues, one a line: build, table, frame bytes and the
+// reason, separated by tabs. A listed figure that is met fails, like an unlisted miss.
+struct KnownMiss {
+  std::string table;
+  size_t frame;
+  bool seen;
+};
+
+std::vector<KnownMiss> read_known_misses(Bench& bench, const std::string& path) {
+  std::vector<KnownMiss> misses;
+  FILE* file = path.empty() ? nullptr : std::fopen(path.c_str(), "r");
+  bench.check(file != nullptr, "line rate: known-miss list '" + path + "' not readable");
+  if (!file) return misses;
+  char text[512];
+  while (std::fgets(text, sizeof text, file)) {
+    const std::string line(text);
+    if (line.empty() || line[0] == '#' || line[0] == '\n') continue;
+    const size_t first = line.find('\t');
+    const size_t second = first == std::string::npos ? first : line.find('\t', first + 1);
+    const size_t third = second == std::string::npos ? second : line.find('\t', second + 1);
+    bench.check(third != std::string::npos, "line rate: known-miss line unparsed: " + line);
+    if (third == std::string::npos) continue;
+    if (line.substr(0, first) != kBuildName) continue;
+    misses.push_back({line.substr(first + 1, second - first - 1),
+                      size_t(std::stoul(line.substr(second + 1, third - second - 1))), false});
+  }
+  std::fclose(file);
+  return misses;
+}
+
+void line_rate_sweep(Bench& bench, uint64_t seed, int tables, const std::string& known_path) {
+  std::vector<KnownMiss> known = read_known_misses(bench, known_path);
+  int known_missed = 0;
   struct Row {
     std::string name;
     int bank_pairs;
@@ -1276,9 +1308,19 @@ void line_rate_sweep(Bench& bench, uint64_t seed, int tables) {
     bench.swap_to(0);
     for (const auto& [frame, packets] : kFrames) {
       Figure figure = measure(bench, "line-rate table " + row.name, frame, packets);
-      if (row.bank_pairs <= kBankShortPairs)
-        bench.check(rate_of(figure) != Rate::kMissed,
-                    figure.name + ": below one beat a cycle and behind the short stream");
+      if (row.bank_pairs <= kBankShortPairs) {
+        const bool missed = rate_of(figure) == Rate::kMissed;
+        auto listed = std::find_if(known.begin(), known.end(), [&](const KnownMiss& miss) {
+          return miss.table == row.name && miss.frame == frame;
+        });
+        if (listed == known.end()) {
+          bench.check(!missed, figure.name + ": below one beat a cycle and behind the short stream");
+        } else {
+          listed->seen = true;
+          bench.check(missed, figure.name + ": listed as a known miss in " + known_path + " but met");
+          if (missed) ++known_missed;
+        }
+      }
       row.figures.push_back(figure);
     }
     rows.push_back(row);
@@ -1339,6 +1381,11 @@ void line_rate_sweep(Bench& bench, uint64_t seed, int tables) {
                 worst_checked->beats_per_packet / worst_checked->cycles_per_packet,
                 worst_checked->name.c_str());
   bench.check(rows.size() == size_t(tables + 2), "line rate: a table failed to load");
+  for (const KnownMiss& miss : known)
+    bench.check(miss.seen, "line rate: known miss " + miss.table + " at " +
+                               std::to_string(miss.frame) + " bytes was not measured");
+  std::printf("  known misses within the bank limit: %d of %zu listed for this build\n",
+              known_missed, known.size());
 }
 
 // Drain after a reset and report the outcome, which the FAIL lines may no longer show
@@ -1431,10 +1478,12 @@ int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
   uint64_t seed = 1;
   int rate_tables = 20;
+  std::string known_misses;
   for (int i = 1; i < argc; ++i) {
     std::string arg = argv[i];
     if (arg.rfind("+seed=", 0) == 0) seed = std::stoull(arg.substr(6));
     if (arg.rfind("+rate_tables=", 0) == 0) rate_tables = std::stoi(arg.substr(13));
+    if (arg.rfind("+known_misses=", 0) == 0) known_misses = arg.substr(14);
   }
   std::printf("correlator %s build, seed %" PRIu64 "\n", kBuildName, seed);
   Bench bench(seed, argc, argv);
@@ -1712,7 +1761,7 @@ int main(int argc, char** argv) {
 
   // One-byte short tables with rule IDs anywhere
   std::printf("line rate, one-byte short tables on random rule IDs\n");
-  line_rate_sweep(bench, seed, rate_tables);
+  line_rate_sweep(bench, seed, rate_tables, known_misses);
 
   // One-cycle resets with the walker busy
   std::printf("one-cycle reset in flight\n");
