@@ -57,18 +57,21 @@ named test loads it full.
 | Back-to-back 64-byte frames, flow tracking off, no rules | 1.000 | 1.000 | 1 | `make test-top`, `throughput_64`, and `make test-parser`, `rate-64` |
 | Full tables, 512 (128) flows, 64, 128, 256, 512, 1,514, 9,000-byte and random frames | 1.000 each | 1.000 each | 1 | `make test-top`, `perf_full_tables` |
 | One-byte short table, 64, 128, 256, 512, 1,514, 9,000-byte and random frames | 1.000 each | 1.000 each | 1 | `make test-top`, `perf_short_bytes` |
+| One-byte short tables of 334 (83) rules on rule IDs drawn at random, six (two) tables, 64, 128, 192, 256, 512, 1,514 and 9,000-byte frames | 1.000 each | 1.000 each | 1 | `make test-top`, `perf_short_bytes_tables` |
+| One-byte short tables with 19 (rule, slot) pairs on one rule ID residue mod 32, then mod 64, same frames | 0.992 at 256 bytes, then 0.893 and 0.909 at 192 and 256 bytes, missed, see Known issues, 1.000 at the other lengths | 1.000 each | 1 | `make test-top`, `perf_short_bytes_tables` |
 | Every context missing at 100-cycle latency, 256-byte and random 256 to 9,000-byte frames | 1.000, 1.000 | 1.000, 1.000 | 1 | `make test-top`, `perf_context_miss` |
 | Ingress stall cycles, one 9,000-byte frame then 200 64-byte frames | 0 | 0 | 0 | `make test-top`, `jumbo_then_small` |
 | Header records per cycle, classifier, and flow manager with 512 (128) flows hitting | 0.500, 0.500 | 0.500, 0.501 | 0.5 | `make test-classifier`, "full rate", and `make test-flow`, "throughput, every flow hitting, 64-byte frames" |
 | 64-byte frame, first ingress beat to last egress beat | 43 cycles | 47 cycles | at most 48 cycles | `make test-top`, `latency_64` |
-| Bloom candidates per offset, classes 0, 1, 2, full tables, random payload | 2.19, 1.83, 1.94 x 10^-4 | 1.93, 1.75, 1.82 x 10^-4 | at most 3.66 x 10^-4 | `make test-top`, `perf_bloom_rate` |
+| Bloom candidates per offset, classes 0, 1, 2, full tables, random payload | 1.83, 1.76, 1.70 x 10^-4 | 1.96, 1.93, 1.99 x 10^-4 | at most 3.66 x 10^-4 | `make test-top`, `perf_bloom_rate` |
 | Every offset hits, prefix groups of four | 4.61% of line rate (23.6 cycles per beat) | 4.61% (23.6) | above 4% | `make test-top`, `perf_all_hits` |
 | Every offset hits, nested groups of five in one bucket | 4.61% (23.6) | 4.61% (23.6) | above 4% | `make test-top`, `perf_all_hits_nested` |
 | Every offset hits, eight-bucket chains of 40 strings | 0.60% (180.4), missed, see Known issues | 0.61% (179.4), missed, see Known issues | above 4% | `make test-top`, `perf_all_hits_chain` |
-| Every offset hits, a distinct prefix group at every offset, 256, 128, 1,500-byte frames | 0.82%, 2.50%, 3.39%, missed, see Known issues | 4.59%, 2.81%, 4.47%, missed at 128 bytes, see Known issues | above 4% | `make test-top`, `review_all_hits_distinct` |
+| Every offset hits, a distinct prefix group at every offset, 256, 128, 1,500-byte frames | 0.82%, 2.62%, 3.33%, missed, see Known issues | 4.59%, 2.88%, 4.47%, missed at 128 bytes, see Known issues | above 4% | `make test-top`, `review_all_hits_distinct` |
 | Held ingress cycles after a swap under 512 (128) flows of 64-byte frames | 426 (budget 1,024) | 0 (budget 384) | 2 (3) per flow | `make test-top`, `swap_all_flows` |
 | Pure ACKs after a swap on 512 (128) flows whose tail windows all hit | 1.000, 41 cycles, no candidate | 1.000, 45 cycles, no candidate | 1, at most 48 cycles | `make test-top`, `review_pure_acks_after_swap` |
 | A FIN alone after a swap, then a segment, tail starts -63 to -1 for a string of each class | 94 rules of 94 expected | 94 of 94 | every rule | `make test-top`, `review_fin_after_swap` |
+| Reset of one cycle, in traffic and at power-up from random state | every frame leaves in order with the model's verdict | every frame leaves in order with the model's verdict | a complete reset | `make test-top`, `reset_one_cycle` and `reset_power_up`, and the unit tests of the control unit, classifier, matcher, verifier and correlator |
 | Verdicts and match records, one record per fired rule, in packet order | compared with the model | compared with the model | no missed or false rule | every test of `make test-top`, and `make formal`, `correlator_match-prove` |
 | Match stream rate | not measured | not measured | one record per cycle | not measured |
 | Counters of 64 bits, read as snapshots | 23 | 23 | | `make test-top`, `counters`, and `make test-egress`, control test `counters` (carry into the high word only there, see Known issues) |
@@ -81,7 +84,7 @@ named test loads it full.
 | Flow context manager | CRC-32 flow hash, fully associative context cache with a pipelined CAM and clock replacement, read slots with out-of-order returns, write-back buffer, the eight-row sequence table and one commit point per packet, read and write errors |
 | Window matcher | Carried tail restored from the cache with forwarding of pending tail writes, short comparator whose entries carry their rule lists, with any eight (four) events of a packet a transfer, three Bloom classes with four H3 hashes on tables replicated per offset, tail hit vector, candidate builder that sends each class's candidates in rising start position |
 | Candidate queue and verifier lanes | 64-deep lane-wide queue, lanes with their own displacement tables and signature stores of 256 (64) five-entry buckets per class, each entry with its string's bounds and rule list, chains of up to eight buckets, a registered access per store slice, merge back to dispatch order with five event slots per lane |
-| Rule correlator | Event filter on every lane's events each cycle against the bounds they carry, 16 (8) expanders over 32 (16) rule-list banks, 32 rule-table and scoreboard banks with slot windows and the class check, each scoreboard bank moving to the next packet on its own, verdict builder and match stream |
+| Rule correlator | Event filter on every lane's events each cycle against the bounds they carry, 16 (8) expanders over 32 (16) rule-list banks, 64 (32) rule-table and scoreboard banks with slot windows and the class check, each scoreboard bank moving to the next packet on its own, verdict builder and match stream |
 | Packet buffer and egress | Frames released in order with the verdict on the last beat |
 | Control | AXI4-Lite registers, indirect table access, generation swap with the pending rule, sticky errors, counter snapshots |
 
