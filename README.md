@@ -449,14 +449,30 @@ large build and the other three units have not been run at gate level.
 
 ## Known issues
 
-- A one-byte short table loads the 32 scoreboard banks unevenly, because a bank takes
-  the rules whose ID is its number mod 32. In the correlator testbench the busiest bank
-  took about 2.1 times the mean, and with the table of seed 5 the correlator ran at that
-  bank's limit (4.06 cycles per packet for 128-byte frames of 4 beats in the large
-  build). `perf_short_bytes` runs at 1.000 at every length with the table of seed 1, so
-  line rate at 128-byte frames with a one-byte short table depends on how the table
-  spreads rule IDs over the banks (Design review, section Correlator sizing review,
-  R9).
+- The rule correlator keeps rule r in scoreboard bank r mod 64 (small build r mod 32),
+  and a bank takes one update a cycle. With a one-byte short table the large build
+  keeps line rate only while no bank holds more than 13 (rule, slot) pairs that name
+  one-byte strings (interface specification, section Performance). Rule IDs that crowd
+  one residue miss it. In `perf_short_bytes_tables`, 19 pairs on one residue mod 32 run
+  256-byte frames at 0.992 beats per cycle, and 19 on one residue mod 64 run 192 and
+  256-byte frames at 0.893 and 0.909. With every such rule in one bank a 256-byte frame
+  would take about 118 cycles, a figure worked out from the bank's rate and not
+  measured. No fixed map of rule IDs to banks avoids this. Placing rules in banks from
+  software would, and it needs a change of the table format (Design review, section
+  Reset, bank load and input hold, N3 and B2).
+- In the correlator testbench's sweep of 20 random one-byte tables (`make
+  test-correlator`, seed 1), four tables within the bank limit fall below one beat a
+  cycle and behind the short stream in the large build: random 6 at 128 to 512-byte
+  frames (0.717 beats per cycle at 192 bytes), random 10 at 64 to 256 bytes, random 2
+  at 128 and 192 bytes, and random 15 at 64 bytes, just past the testbench's 2% margin.
+  They are the tables that fire the most rules (4.96 match records a 192-byte packet in
+  random 6, against 2.3 to 3.5 in the tables that keep up), which is still below the
+  one record a cycle that the specification assumes. The likely limit is the verdict
+  builder, which reports one record a cycle and closes a packet only after its records,
+  but that has not been confirmed.
+  `dv/correlator/known_misses.txt` lists the eleven figures, and the testbench fails on
+  a listed figure that is met. The top-level one-byte tables, whose header classes fire
+  fewer rules, run at 1.000.
 - When every offset hits and the hit windows lead into prefix groups that span a chain,
   each candidate walks the whole chain (0.60% and 0.61% of line rate with eight-bucket chains of 40 strings in `perf_all_hits_chain`). Tables
   whose hit windows lead into groups of more than five strings miss the every-offset
