@@ -1582,12 +1582,15 @@ Known gaps
   figures under Coverage, except the unit-test figures of this release's CI check, are
   of the RTL before the correlator sizing change. ``make gate`` passed on this release's
   small build.
-- With a one-byte short table, the scoreboard bank (rule ID mod 32) with the most
-  updates takes about 2.1 times the mean. With the random table of seed 5 the
-  correlator testbench ran at that bank's limit, 4.06 cycles per packet at 128-byte
-  frames of four beats. One beat per cycle at 128-byte frames with a one-byte short
-  table therefore depends on how the table spreads its rule IDs over the banks, and the
-  figures of this release are for the tables of seed 1.
+- The line rate of a one-byte short table depends on how its rule IDs spread over the
+  scoreboard banks (rule ID mod 64, small build mod 32). ``perf_short_bytes_tables``
+  and the correlator testbench's sweep measure a few random tables and two crowded
+  ones at seed 1, so a table beyond those can still fall below one beat a cycle within
+  the bank limit of the specification. The correlator testbench's known misses are
+  listed in ``dv/correlator/known_misses.txt`` for seed 1 only.
+- The correlator testbench counts an assertion failure as a failed check and carries on,
+  so that one fault does not hide the later tests. The other benches stop at the first
+  assertion failure.
 - The event filter's drop of string IDs at or above ``BLOOM_STRINGS`` cannot be shown
   in simulation. Its read of the done bit for such an ID, which lies outside the done
   bits, already suppresses the event, and a deliberate fault that removed the drop
