@@ -854,7 +854,9 @@ title that ``make test-flow`` prints for them.
      - ``c_packet_buffer_full``, ``c_verdict_fifo_full`` (egress phases only)
    * - A beat every cycle for 64 to 9,000-byte frames
      - Top-level ``throughput_64``, ``jumbo_then_small``, ``perf_full_tables``,
-       ``perf_short_bytes``, unit throughput figures of ``make test-parser``,
+       ``perf_short_bytes``, ``perf_short_bytes_tables`` (one-byte tables on random and
+       crowded rule IDs), the correlator testbench's one-byte sweep, unit throughput
+       figures of ``make test-parser``,
        ``test-flow``, ``test-matcher`` and ``test-correlator``
      - None, the tests measure the rate
    * - A beat every cycle at 256 bytes and up when every context misses
