@@ -175,16 +175,19 @@ loaded 8-core machine.
 | Matcher cycles per beat when every offset hits | 23.62 | 23.66 | at most 27 | `make test-matcher` |
 | Verifier cycles per beat when every offset hits, groups of one, two, four, five and five nested | 24.09 | 24.05 | at most 27 | `make test-verifier` |
 | Verifier cycles per beat, a class-2 prefix group of 32 strings | 167.47 | 119.62 | at most 27 | `make test-verifier` |
-| Correlator cycles per packet, full tables, 64, 128, 192, 256, 512, 1,514 and 9,000-byte frames | 1.90, 3.69, 5.35, 7.03, 11.78, 15.02, 17.62 | 1.22, 1.89, 2.28, 2.74, 3.46, 3.92, 4.50 | frame beats | `make test-correlator` |
-| Correlator cycles per packet, one-byte short table, 64, 128, 192, 256 and 512-byte frames | 2.02, 4.49, 6.56, 8.63, 15.57 | 1.87, 4.08, 6.07, 7.40, 11.62 | frame beats | `make test-correlator` |
-| Correlator, sustained rule-list words and scoreboard updates per cycle, one-byte short table in full transfers, 512-byte frames | 9.80, 16.11 | 4.38, 7.55 | 7.9, 14.6 (0.99, 1.82) | `make test-correlator` |
+| Correlator cycles per packet, full tables, 64, 128, 192, 256, 512, 1,514 and 9,000-byte frames | 1.90, 3.69, 5.38, 7.03, 11.77, 15.02, 17.50 | 1.22, 1.89, 2.28, 2.74, 3.46, 3.92, 4.50 | frame beats | `make test-correlator` |
+| Correlator cycles per packet, one-byte short table, 64, 128, 192, 256 and 512-byte frames | 2.04, 4.45, 6.56, 8.63, 15.57 | 1.87, 4.08, 6.08, 7.40, 11.62 | frame beats | `make test-correlator` |
+| Correlator, sustained rule-list words and scoreboard updates per cycle, one-byte short table in full transfers, 512-byte frames | 10.11, 16.62 | 4.38, 7.56 | 7.9, 14.6 (0.99, 1.82) | `make test-correlator` |
 | Correlator, end marker of the last event stream to verdict | 13 cycles | 13 cycles | | `make test-correlator` |
 
 The correlator testbench feeds the short events as the matcher sends them, eight (four)
 to a transfer, so its one-byte figures follow the short-event stream rather than the
-correlator (4.45 transfers a packet for the 4.49 cycles at 128 bytes in the large
+correlator (4.45 transfers a packet for the 4.45 cycles at 128 bytes in the large
 build). The testbench accepts a figure above the frame's beats only when the correlator
-keeps up with such a stream. To measure the correlator's own rate it also runs the
+keeps up with such a stream, within 2%. It also sweeps 20 random one-byte tables of 334
+(83) rules on random rule IDs and two with crowded IDs at every frame length. The worst
+within the bank limit is 0.717 beats per cycle (table random 6, 192-byte frames) in the
+large build, one of the known misses, and 1.832 in the small one. To measure the correlator's own rate it also runs the
 one-byte table with every transfer full, and the sustained words and updates above come
 from that run. The targets in that row are the demand of the interface specification,
 section Performance. The stage-by-stage latency of a 64-byte frame is in the interface
