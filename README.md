@@ -184,8 +184,8 @@ The correlator testbench feeds the short events as the matcher sends them, eight
 to a transfer, so its one-byte figures follow the short-event stream rather than the
 correlator (4.45 transfers a packet for the 4.45 cycles at 128 bytes in the large
 build). The testbench accepts a figure above the frame's beats only when the correlator
-keeps up with such a stream, within 2%. It also sweeps 20 random one-byte tables of 334
-(83) rules on random rule IDs and two with crowded IDs at every frame length. The worst
+keeps up with such a stream, within 2%. It also sweeps 20 random one-byte tables of about 335
+(84) rules on random rule IDs and two with crowded IDs at every frame length. The worst
 within the bank limit is 0.717 beats per cycle (table random 6, 192-byte frames) in the
 large build, one of the known misses, and 1.832 in the small one. To measure the correlator's own rate it also runs the
 one-byte table with every transfer full, and the sustained words and updates above come
