@@ -203,14 +203,20 @@ and the whole builds with a shorter script (`SYNTH_ABC_FAST`), without its fraig
 sequential sweep and choice passes, because the default script had not finished the
 large correlator after 5,400 s.
 
-The verifier, matcher, correlator and control units changed in this release, and their
-figures come from `make synth` runs on this release's RTL. So do the small parser,
-classifier, flow manager and egress, whose figures came out as in the release before.
-The large parser, classifier, flow manager and egress did not change, and their figures
-come from runs on the RTL before this release. The large classifier's run did not
-record hold slack. The whole small build was run on this release's RTL. The whole large
-build, about twice the cells of the small one, has never been run, so the large build
-is timed unit by unit.
+This release changed the rule correlator (a reset on the count of arriving entries, and
+64 scoreboard banks in the large build), the assertions of the control unit and the
+classifier, and the constraints, whose minimum input delay is now 33 ps. The small
+correlator and both control units were run on this release's RTL and constraints. A
+path from an input port loses 37 ps of hold slack with the new minimum input delay. The
+control units' worst hold went from +75.4 to +40.5 ps, and the small correlator's did
+not move. The large correlator was not run whole on this release's RTL, because its
+Yosys run needed more memory than the layout runs left free, so its row is of the RTL
+with 32 banks. Its rule group was run (Blocks of the large units). Every other row
+comes from runs with the 70 ps minimum input delay, on RTL whose logic has not changed
+since, so its setup slack stands and its hold slack holds for paths between registers
+and RAMs. The large classifier's run did not record hold slack. The whole small build
+was run on the RTL before this release, and the whole large build, about twice the
+cells of the small one, has never been run, so the large build is timed unit by unit.
 
 | Build | Unit | Cells | Macros | Worst setup slack | Worst hold slack |
 | --- | --- | ---: | --- | ---: | ---: |
@@ -219,25 +225,25 @@ is timed unit by unit.
 | large | flow | 175,836 | 64 fakeregfile_128x64, 8 fakeregfile_64x64 | +254.2 ps | +48.5 ps |
 | large | matcher | 1,583,298 | 768 fakeram7_256x32 | +50.5 ps | +75.4 ps |
 | large | verifier | 333,290 | 240 fakeram7_128x64, 120 fakeram7_256x256, 128 fakeram7_256x32, 37 fakeregfile_64x64 | +696.8 ps | +47.3 ps |
-| large | correlator | 1,085,900 | 288 fakeregfile_128x64, 24 fakeregfile_32x46 | +246.0 ps | +47.8 ps |
+| large | correlator, 32 banks | 1,085,900 | 288 fakeregfile_128x64, 24 fakeregfile_32x46 | +246.0 ps | +47.8 ps |
 | large | egress | 10,789 | 44 fakeregfile_128x64 | +682.9 ps | +68.0 ps |
-| large | control | 14,385 | none | +1,116.4 ps | +75.4 ps |
+| large | control | 14,385 | none | +1,116.4 ps | +40.5 ps |
 | small | parser | 42,428 | 4 fakeregfile_32x46 | +644.3 ps | +48.4 ps |
 | small | classifier | 91,573 | 1 fakeram7_128x64, 9 fakeram7_64x21 | +1,141.3 ps | +48.5 ps |
 | small | flow | 74,686 | 16 fakeregfile_128x64, 8 fakeregfile_64x64 | +210.3 ps | +48.4 ps |
 | small | matcher | 714,456 | 768 fakeram7_64x21 | +284.7 ps | +75.4 ps |
 | small | verifier | 196,834 | 140 fakeram7_128x64, 20 fakeram7_64x21, 19 fakeregfile_64x64 | +912.7 ps | +47.3 ps |
-| small | correlator | 258,238 | 40 fakeregfile_128x64, 64 fakeregfile_64x64, 11 fakeregfile_32x46 | +399.8 ps | +47.8 ps |
+| small | correlator | 258,415 | 40 fakeregfile_128x64, 64 fakeregfile_64x64, 11 fakeregfile_32x46 | +382.3 ps | +47.8 ps |
 | small | egress | 6,688 | 28 fakeregfile_128x64 | +772.0 ps | +68.0 ps |
-| small | control | 14,313 | none | +1,107.4 ps | +75.4 ps |
-| small | whole build | 1,554,453 | 141 fakeram7_128x64, 797 fakeram7_64x21, 90 fakeregfile_128x64, 91 fakeregfile_64x64, 15 fakeregfile_32x46 | +489.7 ps | +47.8 ps |
+| small | control | 14,313 | none | +1,107.4 ps | +40.5 ps |
+| small | whole build, RTL before this release | 1,554,453 | 141 fakeram7_128x64, 797 fakeram7_64x21, 90 fakeregfile_128x64, 91 fakeregfile_64x64, 15 fakeregfile_32x46 | +489.7 ps | +47.8 ps |
 
-This release carries each string's bounds and rule list in its signature or short
-entry, so the rule correlator no longer holds a bounds table for every filter port and
-a string table for every expander. The table compares `make synth` before and after the
-change for every unit it touched. The figures before come from `make synth` on the RTL
-before this release, and their SRAM bits and macro area are computed from the macro
-counts with the macros' LEF sizes, as `make synth` does. Each verifier lane keeps its own copy of the signature store, so the bounds and
+Each string's bounds and rule list are carried in its signature or short entry, so the
+rule correlator holds no bounds table for every filter port and no string table for
+every expander. The table compares `make synth` before and after that change, which
+came in the release before this one, for every unit it touched, on the RTL of that
+release. The SRAM bits and macro area before are computed from the macro counts with
+the macros' LEF sizes, as `make synth` does. Each verifier lane keeps its own copy of the signature store, so the bounds and
 list of an entry are held once per lane (each lane must accept a candidate every cycle),
 and every correlator table is held once per bank. The large correlator has more cells
 because its walk has twice the expanders, list banks and queue depth.
