@@ -382,9 +382,12 @@ make synth SYNTH_RTL=build/pnrprep/rtl SYNTH_UNITS=correlator_rules_block SYNTH_
 make pnr PNR_BUILDS=large PNR_UNITS=correlator_rules_block
 ```
 
-The verifier and correlator blocks below come from `make synth` on this release's RTL,
-and the flow lookup, whose RTL did not change, from a run on the RTL before it. Only the
-small verifier store has been through the layout flow, on the RTL before this release,
+The large correlator rule group comes from `make synth` on this release's RTL and
+constraints. The verifier blocks and the small rule group come from runs with the
+70 ps minimum input delay, the verifier on RTL whose logic has not changed since and the
+small rule group on the RTL before its arrival count was reset. The flow lookup comes
+from a run on earlier RTL whose logic has not changed since. Only the small verifier
+store has been through the layout flow, on the RTL before the release before this one,
 and it did not pass (see above). No macro input pin of a listed block is reached from an
 input port.
 
@@ -394,7 +397,7 @@ input port.
 | small | verifier_store | 19,158 | 70 fakeram7_128x64, 10 fakeram7_64x21 | +1,236.8 ps | +47.9 ps | laid out on the RTL before this release, failed hold (see above) |
 | large | verifier_lane_block | 84,016 | 60 fakeram7_128x64, 30 fakeram7_256x256, 32 fakeram7_256x32 | +759.0 ps | +54.9 ps | above the cell aim |
 | small | verifier_lane_block | 90,989 | 70 fakeram7_128x64, 10 fakeram7_64x21 | +776.8 ps | +47.9 ps | above the cell aim |
-| large | correlator_rules_block | 152,827 | 32 fakeregfile_128x64 | +566.7 ps | +55.9 ps | above the cell aim |
+| large | correlator_rules_block | 172,774 | 32 fakeregfile_128x64 | +501.7 ps | +18.9 ps | above the cell aim |
 | small | correlator_rules_block | 44,254 | 16 fakeregfile_64x64 | +900.9 ps | +55.9 ps | ready |
 | large | flow_lookup | 121,823 | none | +485.9 ps | +76.0 ps | too large |
 | small | flow_lookup | 30,449 | none | +406.4 ps | +76.1 ps | ready |
@@ -409,14 +412,14 @@ but it is above the 50,000-cell aim, and in the small build its displacement and
 tables are flops (about 5,000).
 
 **Correlator rule group** (`correlator_rules_block`). The run holds column 0 of the four
-rule groups: the 32 (16) lane queues with their packet tags, the bank pick, and eight
+rule groups: the 32 (16) lane queues with their packet tags, the bank pick, and 16 (8)
 rule-table and scoreboard banks with their fire FIFOs and packet totals. The other columns differ only in the column number of the rule ID.
 The wrapper registers the rule-table read (enable, bank and address), which the
 correlator decodes from its latched table command and which reaches the read ports of the
 rule tables. The run leaves out the short-event queues, the event filter, the walker with
 its rule-list RAMs, and the verdict builder. The walker is a single instance and is not
-prepared. In the large build the group is above the cell aim, because each bank holds 128
-rules in flops for its live bits and its 32 lane queues are 16 deep.
+prepared. In the large build the group is above the cell aim, because its 16 banks hold
+the scores and live bits of 1,024 rules in flops and its 32 lane queues are 16 deep.
 
 **Flow lookup** (`flow_lookup`). The flow manager has no repeated submodule. The run
 holds the context cache's tags with their pipelined CAM, the clock replacement and the
