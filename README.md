@@ -332,25 +332,24 @@ These runs passed:
 
 | Build | Unit | Cells | Area | Macros | WC setup | WC hold | BC setup | BC hold | DRC | Port sinks WC | Port sinks BC | Run time |
 | --- | --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- | --- | ---: |
-| small | parser | 48,976 | 7,279 um2 | 4 | +419.9 ps | +84.1 ps | +676.8 ps | +33.2 ps | 0 | 282.1 to 326.7 ps | 156.1 to 186.8 ps | 68 min |
-| small | egress | 22,101 | 9,485 um2 | 28 | +516.6 ps | +91.4 ps | +728.8 ps | +35.4 ps | 0 | 247.1 to 302.1 ps | 140.2 to 178.3 ps | 28 min |
-| small | control | 17,817 | 2,535 um2 | 0 | +599.5 ps | +74.8 ps | +744.1 ps | +37.8 ps | 0 | 164.3 to 181.0 ps | 79.4 to 92.7 ps | 108 min |
-| large | control | 18,256 | 2,551 um2 | 0 | +583.1 ps | +74.8 ps | +772.5 ps | +37.7 ps | 0 | 160.7 to 180.3 ps | 76.9 to 92.3 ps | 117 min |
+| small | egress | 22,101 | 9,485 um2 | 28 | +516.6 ps | +71.3 ps | +728.8 ps | +35.4 ps | 0 | 247.1 to 302.1 ps | 140.2 to 178.3 ps | 32 min |
+| small | control | 18,022 | 2,558 um2 | 0 | +656.2 ps | +44.2 ps | +792.6 ps | +35.1 ps | 0 | 168.0 to 193.1 ps | 82.8 to 102.4 ps | 52 min |
+| large | control | 18,679 | 2,568 um2 | 0 | +741.9 ps | +42.1 ps | +844.1 ps | +36.2 ps | 0 | 164.9 to 182.1 ps | 80.6 to 94.3 ps | 36 min |
 
 The run time is the wall time of `make pnr` on a machine shared with other layouts and
-builds. The parser and egress were run in stages, the egress again from global routing
-on the same placement and clock tree, and their run time is the sum of the flow's stage
-times. Cells and area are those of the routed block, with the cells the flow adds. The
-parser and egress runs took the RTL before this release. Their sources did not change,
-and `make synth` of both on this release's RTL gives the same cells and slack. The
-control runs are of the RTL before this release too, whose table bus had 18 data words
-instead of 19, so they must be run again.
+builds. Cells and area are those of the routed block, with the cells the flow adds.
+Each run took this release's constraints, with the 33 ps minimum input delay, and was
+started at commit 6aeeb24. The egress RTL there is this release's, and the control RTL
+differs from this release's only in assertions inside `ifndef SYNTHESIS` and in
+whitespace. The port path lists of the control runs match those of the interface
+specification.
 
-This run did not pass:
+These runs did not pass:
 
 | Build | Unit | Cells in `make synth` | Furthest stage | Why it stopped |
 | --- | --- | ---: | --- | --- |
-| small | verifier_store | 16,459 | Hold repair after global routing | Run on the RTL before this release, without the RAM input repair. The clock tree reaches the 85 RAM clock pins through leaf buffers on long wires around the macros (461.7 um of wire a sink, against 165.5 um for the flops), and 2,417 RAM write pins failed hold by up to 227.5 ps. The repair gained about 17 ps of total slack a buffer, so it would have needed over 13,000 buffers, and the run was ended. |
+| small | parser | 42,428 | Detailed routing | Run with this release's constraints at commit 6aeeb24, whose parser RTL is this release's. Detailed routing (15.4 GB) was ended twice before it finished, first by the machine's memory limit beside a synthesis run and the top-level builds, then when the shell that had started it was restarted. Its last passing run, on the same RTL with the 70 ps minimum input delay, had +419.9 ps and +84.1 ps at WC and +676.8 ps and +33.2 ps at BC. |
+| small | verifier_store | 16,459 | Hold repair after global routing | Run on earlier RTL with the 70 ps minimum input delay, without the RAM input repair. The clock tree reaches the 85 RAM clock pins through leaf buffers on long wires around the macros (461.7 um of wire a sink, against 165.5 um for the flops), and 2,417 RAM write pins failed hold by up to 227.5 ps. The repair gained about 17 ps of total slack a buffer, so it would have needed over 13,000 buffers, and the run was ended. |
 
 The flow's synthesis stops on arrays of flops that Yosys infers as memories above the
 flow's limit of 4,096 bits (`SYNTH_MEMORY_MAX_BITS`) unless the unit has a limit of its
@@ -510,22 +509,26 @@ large build and the other three units have not been run at gate level.
 - The flow manager cannot be laid out whole, because its tail and context arrays take
   782 macro input pins from its ports in the small build (Design review, section Closure findings, L2). The large
   flow lookup, which stands in for the unit, is too large for one run.
-- The whole large build has never been synthesized. Every unit of the large build meets
-  425 MHz on its own in `make synth`, and so does the whole small build (see Synthesis).
+- The whole large build has never been synthesized. Every unit of the large build met
+  425 MHz on its own in `make synth`, and so did the whole small build, but only the
+  small correlator, both control units and the large rule group were run on this
+  release's RTL and constraints. The large correlator with 64 banks has not been
+  synthesized whole, and the hold figures of the other units were taken with the 70 ps
+  minimum input delay (see Synthesis).
 - The rule correlator's event filter drops events whose string ID is not below 3,072
   (768). No simulation can show that drop, because the filter's per-string state for
   such an ID already suppresses the event, so a fault that removes the drop passes the
   correlator testbench.
-- The combinational port path lists of the verifier, the rule correlator and the control
-  unit in the interface specification (section Combinational port paths) were taken from
-  the netlists before this release, whose table bus had 18 data words, and have not been
-  taken again.
-- `make pnr` has passed on the small parser and egress, the first units with RAM macros
-  to pass, and on both control units, all on the RTL before this release. The control
-  runs must be repeated, because the table bus grew from 18 to 19 data words. No other
-  unit or block has passed: the small verifier store failed hold before the RAM input
-  repair and has not been run with it, and the classifier, the large parser and egress,
-  the matcher, verifier and correlator blocks and the flow manager have not been laid
+- The combinational port path lists of the verifier and the rule correlator in the
+  interface specification (section Combinational port paths) were taken from netlists
+  whose table bus had 18 data words, and the correlator's before its 64 banks. They have
+  not been taken again.
+- `make pnr` has passed with this release's constraints on the small egress and both
+  control units. The small parser has not finished detailed routing with them (see
+  Layout), and its last pass was with the 70 ps minimum input delay. No other unit or
+  block has passed: the small verifier store failed hold before the RAM input repair and
+  has not been run with it, and the classifier, the large parser and egress, the
+  matcher, verifier and correlator blocks and the flow manager have not been laid
   out. The matcher has no offset-group block and the classifier no class-group block
   yet, and the flow manager's arrays take 782 RAM input pins from its ports in the
   small build (see Layout). This release is therefore not version 1.0.
@@ -533,8 +536,9 @@ large build and the other three units have not been run at gate level.
   before it, `make coverage` found 99.9% of lines and of branches with all 48 cover
   points of that release hit, and `make soak` passed seeds 11, 23, 37 and 41 in both
   builds. On this release's RTL, CI's check of the unit tests found 100% of lines and
-  99.5% of branches (the correlator 97.1%) with every cover point hit (see
-  Verification, section Coverage).
+  99.7% of branches (the correlator 98.1%) with all 56 cover points hit. `make gate`
+  last passed on the small build before this release's changes to the correlator and
+  to the control unit's assertions, and has not been run again.
 - The egress progress proof is bounded (depth 18). The other proofs are unbounded.
 - No mutant is waived. m017 (an extra loop step whose index truncates to entry 0) and
   m021 survive their tests and are proved equivalent by Yosys scripts in
@@ -551,8 +555,9 @@ large build and the other three units have not been run at gate level.
   the leading-ones count of the correlator's short queue and walker
   (`thr_correlator_short.sv` and `thr_correlator_walker.sv`), the RAM wrappers' shape
   pick, the classifier's compare modules, and the staged write with a direct path in the
-  egress and the parser. They were not folded, so that the figures of this release stay
-  those of its measured RTL. A few set-up blocks of the new model, table-builder,
+  egress and the parser, and the reset-history register of the control unit's and the
+  classifier's assertions. They were not folded, so that the figures of this release
+  stay those of its measured RTL. A few set-up blocks of the new model, table-builder,
   verifier and top-level tests repeat each other as well.
 - The pipeline Murphi model runs at a reduced size. Flow context protocol lists what it
   leaves out.
