@@ -1582,8 +1582,8 @@ Known gaps
   them.
 - ``make coverage`` and ``make soak`` have not been run on this release's RTL. The
   figures under Coverage, except the unit-test figures of this release's CI check, are
-  of the RTL before the correlator sizing change. ``make gate`` passed on this release's
-  small build.
+  of the RTL before the correlator sizing change. ``make gate`` passed on the small build
+  of the release before this one.
 - The line rate of a one-byte short table depends on how its rule IDs spread over the
   scoreboard banks (rule ID mod 64, small build mod 32). ``perf_short_bytes_tables``
   and the correlator testbench's sweep measure a few random tables and two crowded

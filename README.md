@@ -452,7 +452,8 @@ class vectors of the groups.
 
 ## Gate level
 
-`make gate` passed on this release's small build. `rules_basic` at seed 1 passed
+`make gate` passed on the small build of the release before this one, whose parser,
+classifier, flow manager, egress and control logic this release keeps. `rules_basic` at seed 1 passed
 (123,337 cycles) with the parser, classifier, flow manager, egress and control as
 netlists of `make synth` and the matcher, verifier and correlator in RTL, and the five
 netlists, started from X in Icarus, left reset with every control output known. The
