@@ -205,12 +205,12 @@ top-level part has not been run since that change.
 ``thr_top`` holds only instances and assignments and has no points, so the report names
 it and leaves it out.
 
-The bind files of this release declare 57 cover points, nine of them added with the
-carried bounds and rule lists (two in ``thr_verifier_compare``, three in
-``thr_matcher`` and four in ``thr_correlator``). A run of ``.ci/run`` on a clean clone
-of this release, whose coverage check judges the unit tests only, found 100% of the
-1,519 lines and 99.5% of the 2,662 branches of the RTL (the correlator 97.1%, 402 of
-414), and it hit every cover point. A first run had missed one more point, a confirmed
+The bind files declare 56 cover points, eight of them added with the carried bounds and
+rule lists (two in ``thr_verifier_compare``, three in ``thr_matcher`` and three in
+``thr_correlator``). A run of ``.ci/run`` on a clean clone of this release, whose
+coverage check judges the unit tests only, found 100% of the 1,521 lines and 99.7% of
+the 2,674 branches of the RTL (the correlator 98.1%, 414 of 422), and it hit all 56
+cover points. An earlier run had missed one more point, a confirmed
 event with a string ID at or above ``BLOOM_STRINGS``, which could never be hit. The
 correlator testbench sends such events only with assertions off, because the filter's
 input assertion ``a_bloom_ids`` forbids them, and Verilator turns cover properties off
