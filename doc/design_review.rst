@@ -838,7 +838,8 @@ B3.
      - The count is reset. Every register without a reset in the RTL was read, and each
        one left so is data read only under a valid that is reset.
      - Top-level ``reset_one_cycle`` (ten one-cycle resets in traffic per build) and
-       ``reset_power_up``, which fail with ``a_load_total`` on the RTL before the fix.
+       ``reset_power_up``, and the correlator testbench's one-cycle reset rounds and
+       first reset, which all fail with ``a_load_total`` on the RTL before the fix.
    * - N2. A one-cycle reset after a ``CTRL`` write, and a one-cycle reset at power-up.
        Two properties compared values sampled before the reset with values after it,
        because ``disable iff`` covers only the cycles in which reset is low, and failed
@@ -890,8 +891,9 @@ B3.
        need 1.11 updates a cycle at 192-byte frames.
      - Throughput
      - The specification states the limit of 13 pairs a bank.
-     - Correlator testbench tables with 13, 14 and 15 pairs on one bank. The table with
-       15 is listed in the README's known issues.
+     - The correlator testbench's sweep, whose random tables reach 13 pairs on one bank
+       (random 2, checked) and 15 (random 14, reported and not checked), and top-level
+       ``perf_short_bytes_tables`` with crowded rule IDs.
    * - B3. The plan's cost figures counted 1,024 finished flags instead of 512 and
        described each old bank as two rows of four macros instead of two rows of two.
      - Figures only
