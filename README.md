@@ -108,10 +108,10 @@ make coverage-units-report
 ```
 
 CI builds the unit tests with coverage, and the coverage check judges their data once
-`test` has ended. A run of `.ci/run` on a clean clone of this release passed all six
-checks in 27 min 23 s, beside a layout in detailed routing and a synthesis run (lint
-13 min 16 s, elab 10 min 48 s, test 22 min 00 s, coverage 2 s, formal 14 min 41 s and
-mutants 27 min 21 s). The top-level tests with coverage do not fit in CI's half hour, so they
+`test` has ended. A run of `.ci/run` on a clean clone of this release, with an empty
+HOME, passed all six checks in 17 min 35 s on an otherwise idle machine (lint 6 min
+51 s, elab 5 min 47 s, test 17 min 34 s, coverage 1 s, formal 8 min 06 s and mutants
+16 min 37 s). The top-level tests with coverage do not fit in CI's half hour, so they
 run only in `make coverage`, outside CI.
 
 | Target | What it does |
