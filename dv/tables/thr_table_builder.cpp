@@ -249,6 +249,70 @@ class Placer {
   std::vector<Undo> undo_;
 };
 
+// Place forced rules, then the rest by descending one-byte pairs, all pairs and ascending ID, each in
+// the bank with the fewest one-byte pairs that has a free row (ties to the fewest pairs in all, then
+// the lowest bank) at its lowest free row
+bool place_rules(const Build& build, const RuleSet& set, std::vector<uint32_t>& entries, std::string& error) {
+  const int banks = scoreboard_banks(build);
+  const int rows = build.rules / banks;
+  std::vector<int> one_byte(set.rules.size(), 0);
+  for (size_t r = 0; r < set.rules.size(); r++)
+    for (const SlotSpec& slot : set.rules[r].slots) one_byte[r] += set.strings[slot.string_index].bytes.size() == 1;
+
+  entries.assign(set.rules.size(), 0);
+  std::vector<int> owner(build.rules, -1);
+  std::vector<int> bank_one_byte(banks, 0), bank_pairs(banks, 0), bank_used(banks, 0);
+  auto take = [&](size_t r, uint32_t entry) {
+    owner[entry] = r;
+    entries[r] = entry;
+    bank_one_byte[entry % banks] += one_byte[r];
+    bank_pairs[entry % banks] += set.rules[r].slots.size();
+    bank_used[entry % banks]++;
+  };
+
+  // Forced entries
+  std::vector<size_t> free_rules;
+  for (size_t r = 0; r < set.rules.size(); r++) {
+    int32_t forced = set.rules[r].entry;
+    if (forced == -1) {
+      free_rules.push_back(r);
+      continue;
+    }
+    if (forced < 0 || forced >= build.rules) {
+      error = "rule " + std::to_string(set.rules[r].rule_id) + " forced to entry " + std::to_string(forced) +
+              " outside the rule table";
+      return false;
+    }
+    if (owner[forced] >= 0) {
+      error = "rules " + std::to_string(set.rules[owner[forced]].rule_id) + " and " +
+              std::to_string(set.rules[r].rule_id) + " forced to entry " + std::to_string(forced);
+      return false;
+    }
+    take(r, forced);
+  }
+
+  // Greedy placement of the rest
+  std::stable_sort(free_rules.begin(), free_rules.end(), [&](size_t a, size_t b) {
+    if (one_byte[a] != one_byte[b]) return one_byte[a] > one_byte[b];
+    size_t pairs_a = set.rules[a].slots.size(), pairs_b = set.rules[b].slots.size();
+    if (pairs_a != pairs_b) return pairs_a > pairs_b;
+    return set.rules[a].rule_id < set.rules[b].rule_id;
+  });
+  for (size_t r : free_rules) {
+    int best = -1;
+    for (int bank = 0; bank < banks; bank++) {
+      if (bank_used[bank] == rows) continue;
+      if (best < 0 || bank_one_byte[bank] < bank_one_byte[best] ||
+          (bank_one_byte[bank] == bank_one_byte[best] && bank_pairs[bank] < bank_pairs[best]))
+        best = bank;
+    }
+    int row = 0;
+    while (owner[row * banks + best] >= 0) row++;
+    take(r, row * banks + best);
+  }
+  return true;
+}
+
 }  // namespace
 
 BuiltTables build_tables(const Build& build, const RuleSet& set, std::mt19937_64& rng) {
@@ -282,23 +346,24 @@ BuiltTables build_tables(const Build& build, const RuleSet& set, std::mt19937_64
   }
 
   // Check rules before placing anything
-  std::vector<std::vector<std::pair<uint32_t, uint32_t>>> pairs(set.strings.size());
-  std::set<uint32_t> rule_ids;
+  if (set.rules.size() > (size_t)build.rules) {
+    result.error = std::to_string(set.rules.size()) + " rules for " + std::to_string(build.rules) + " entries";
+    return result;
+  }
   for (const RuleSpec& rule : set.rules) {
-    if (rule.rule_id >= (uint32_t)build.rules || !rule_ids.insert(rule.rule_id).second) {
-      result.error = "rule ID " + std::to_string(rule.rule_id) + " out of range or repeated";
+    if (rule.rule_id >= (uint32_t)build.rules) {
+      result.error = "rule ID " + std::to_string(rule.rule_id) + " out of range";
       return result;
     }
     if (rule.slots.empty() || rule.slots.size() > 4 || rule.header_class >= (uint32_t)build.header_classes) {
       result.error = "rule " + std::to_string(rule.rule_id) + " has a bad slot count or class";
       return result;
     }
-    for (size_t slot = 0; slot < rule.slots.size(); slot++) {
-      if (rule.slots[slot].string_index >= set.strings.size()) {
+    for (const SlotSpec& slot : rule.slots) {
+      if (slot.string_index >= set.strings.size()) {
         result.error = "rule " + std::to_string(rule.rule_id) + " names a missing string";
         return result;
       }
-      pairs[rule.slots[slot].string_index].push_back({rule.rule_id, (uint32_t)slot});
     }
   }
   if (set.addresses.size() > (size_t)build.addr_entries || set.ranges.size() > (size_t)build.port_ranges ||
@@ -306,6 +371,18 @@ BuiltTables build_tables(const Build& build, const RuleSet& set, std::mt19937_64
     result.error = "too many address, port-range or class entries";
     return result;
   }
+
+  // Place rules in entries
+  if (!place_rules(build, set, result.rule_entries, result.error)) return result;
+  result.id_entries.assign(build.rules, -1);
+  for (size_t r = 0; r < set.rules.size(); r++)
+    if (result.id_entries[set.rules[r].rule_id] < 0) result.id_entries[set.rules[r].rule_id] = result.rule_entries[r];
+
+  // Gather (entry, slot) pairs of each string
+  std::vector<std::vector<std::pair<uint32_t, uint32_t>>> pairs(set.strings.size());
+  for (size_t r = 0; r < set.rules.size(); r++)
+    for (size_t slot = 0; slot < set.rules[r].slots.size(); slot++)
+      pairs[set.rules[r].slots[slot].string_index].push_back({result.rule_entries[r], (uint32_t)slot});
 
   // Draw seeds and place each Bloom class
   std::vector<uint32_t> seeds(kSeedsPerHash * kHashes);
@@ -385,8 +462,8 @@ BuiltTables build_tables(const Build& build, const RuleSet& set, std::mt19937_64
       TableEntry word = entry(kTableRuleList, list.size());
       for (int column = 0; column < 4; column++) {
         if (row >= columns[column].size()) continue;
-        auto [rule, slot] = columns[column][row];
-        uint32_t field = 1 | slot << 1 | (rule >> 2) << 3;
+        auto [rule_entry, slot] = columns[column][row];
+        uint32_t field = 1 | slot << 1 | (rule_entry >> 2) << 3;
         word.words[column / 2] |= field << 16 * (column % 2);
       }
       list.push_back(word);
@@ -472,9 +549,10 @@ BuiltTables build_tables(const Build& build, const RuleSet& set, std::mt19937_64
   // Rule table
   std::vector<TableEntry> rules;
   for (int index = 0; index < build.rules; index++) rules.push_back(entry(kTableRule, index));
-  for (const RuleSpec& rule : set.rules) {
-    TableWords& words = rules[rule.rule_id].words;
-    words[0] = 1 | ((1u << rule.slots.size()) - 1) << 1 | (rule.header_class & 0xff) << 8;
+  for (size_t r = 0; r < set.rules.size(); r++) {
+    const RuleSpec& rule = set.rules[r];
+    TableWords& words = rules[result.rule_entries[r]].words;
+    words[0] = 1 | ((1u << rule.slots.size()) - 1) << 1 | (rule.header_class & 0xff) << 8 | rule.rule_id << 16;
     for (size_t slot = 0; slot < rule.slots.size(); slot++)
       words[1 + slot] = bounds_word(rule.slots[slot].lo, rule.slots[slot].hi);
   }

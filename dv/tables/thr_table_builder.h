@@ -28,6 +28,7 @@ struct RuleSpec {
   uint32_t rule_id;
   uint32_t header_class;
   std::vector<SlotSpec> slots;  // 1 to 4
+  int32_t entry = -1;           // rule-table entry, -1 lets the builder place the rule
 };
 
 struct AddressSpec {
@@ -67,13 +68,18 @@ struct RuleSet {
   std::vector<ClassSpec> classes;
 };
 
-// Result of a build: the image and the string ID given to each string
+// Result of a build: the image, the string ID given to each string and the entry of each rule
 struct BuiltTables {
   TableImage image;
-  std::vector<uint32_t> string_ids;  // per RuleSet::strings entry
+  std::vector<uint32_t> string_ids;    // per RuleSet::strings entry
+  std::vector<uint32_t> rule_entries;  // per RuleSet::rules entry
+  std::vector<int32_t> id_entries;     // per rule ID, -1 for none, the first rule's when IDs repeat
   bool ok = false;
-  std::string error;                  // why the set could not be placed
+  std::string error;                    // why the set could not be placed
 };
+
+// Scoreboard banks, entry e lives in bank e mod banks at row e / banks
+inline int scoreboard_banks(const Build& build) { return build.small ? 32 : 64; }
 
 // Build every table of one bank, seeds drawn from rng
 BuiltTables build_tables(const Build& build, const RuleSet& set, std::mt19937_64& rng);
