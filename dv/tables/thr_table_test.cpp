@@ -1,12 +1,15 @@
 // Table builder self-test
 
 #include <algorithm>
+#include <array>
 #include <cmath>
+#include <cstdint>
 #include <cstdio>
 #include <dirent.h>
 #include <map>
 #include <set>
 #include <string>
+#include <tuple>
 #include <vector>
 
 #include "thr_table_builder.h"
@@ -81,7 +84,7 @@ uint32_t named_bits(const Build& build, uint8_t table, int word) {
   }
   if (table >= 0x38 && table < 0x3b) return bucket_mask | 1u << 31;
   if (table == 0x41) return 0x3fff3fff;
-  if (table == 0x42) return word == 0 ? 0xff1f : 0x3fff3fff;
+  if (table == 0x42) return word == 0 ? 0xff1fu | (uint32_t)(build.rules - 1) << 16 : 0x3fff3fff;
   return 0;
 }
 
@@ -186,7 +189,64 @@ struct Report {
   int store_used[3] = {};
   int list_words = 0;
   int longest_walk = 0;
+  int one_byte_pairs = 0;  // P, from the rule set
+  int bank_most = 0;       // most one-byte pairs in one scoreboard bank, from the image
+  std::vector<int> bank_load;
 };
+
+// A rule as the image holds it, with the (string, slot) pairs that name its entry
+struct DecodedRule {
+  uint32_t id;
+  uint32_t header_class;
+  uint32_t mask;
+  std::array<uint32_t, 4> windows;
+  std::multiset<std::pair<uint32_t, uint32_t>> named_by;
+
+  bool operator<(const DecodedRule& other) const {
+    return std::tie(id, header_class, mask, windows, named_by) <
+           std::tie(other.id, other.header_class, other.mask, other.windows, other.named_by);
+  }
+  bool operator==(const DecodedRule& other) const { return !(*this < other) && !(other < *this); }
+};
+
+DecodedRule expected_rule(const RuleSpec& rule) {
+  DecodedRule expected{rule.rule_id, rule.header_class, (1u << rule.slots.size()) - 1, {0, 0, 0, 0}, {}};
+  for (size_t slot = 0; slot < rule.slots.size(); slot++) {
+    expected.windows[slot] = rule.slots[slot].lo | rule.slots[slot].hi << 16;
+    expected.named_by.insert({rule.slots[slot].string_index, (uint32_t)slot});
+  }
+  return expected;
+}
+
+bool one_byte_string(const RuleSet& set, uint32_t string_index) { return set.strings[string_index].bytes.size() == 1; }
+
+// Greedy placement written from the rule: rules by descending one-byte pairs, pairs and ascending
+// ID, each to the lowest row of the bank with the fewest one-byte pairs, then pairs, then the lowest bank
+std::vector<uint32_t> greedy_entries(const Build& build, const RuleSet& set) {
+  const int banks = scoreboard_banks(build);
+  const int rows = build.rules / banks;
+  std::vector<std::tuple<int, int, uint32_t, size_t>> order;
+  for (size_t r = 0; r < set.rules.size(); r++) {
+    int one_byte = 0;
+    for (const SlotSpec& slot : set.rules[r].slots) one_byte += one_byte_string(set, slot.string_index);
+    order.emplace_back(-one_byte, -(int)set.rules[r].slots.size(), set.rules[r].rule_id, r);
+  }
+  std::sort(order.begin(), order.end());
+  std::vector<std::tuple<int, int, int>> load(banks);
+  for (int bank = 0; bank < banks; bank++) load[bank] = {0, 0, bank};
+  std::vector<int> used(banks, 0);
+  std::vector<uint32_t> entries(set.rules.size());
+  for (const auto& [minus_one_byte, minus_pairs, id, r] : order) {
+    std::tuple<int, int, int> best{INT32_MAX, INT32_MAX, INT32_MAX};
+    for (int bank = 0; bank < banks; bank++)
+      if (used[bank] < rows) best = std::min(best, load[bank]);
+    int bank = std::get<2>(best);
+    entries[r] = used[bank]++ * banks + bank;
+    std::get<0>(load[bank]) -= minus_one_byte;
+    std::get<1>(load[bank]) -= minus_pairs;
+  }
+  return entries;
+}
 
 // Read the image back and compare it with the rule set
 Report verify(const Build& build, const RuleSet& set, const BuiltTables& built, const std::string& name) {
@@ -283,13 +343,21 @@ Report verify(const Build& build, const RuleSet& set, const BuiltTables& built, 
   check(short_ok, name + ": short entries hold bytes and length");
   check(unused_zero, name + ": signature and short entries without a string are zero");
 
+  // Rule table entries by entry number
+  std::map<uint32_t, DecodedRule> decoded;
+  for (int index = 0; index < build.rules; index++) {
+    uint32_t w0 = bank.word(0x42, index, 0);
+    if (!(w0 & 1)) continue;
+    DecodedRule rule{w0 >> 16 & (uint32_t)(build.rules - 1), w0 >> 8 & 0xff, w0 >> 1 & 0xf, {}, {}};
+    for (int slot = 0; slot < 4; slot++) rule.windows[slot] = bank.word(0x42, index, 1 + slot);
+    decoded.emplace(index, rule);
+  }
+
   // Bounds and rule lists, in W17 and W18 of a signature entry or W1 and W2 of a short entry
-  std::map<uint32_t, std::multiset<std::pair<uint32_t, uint32_t>>> expected_pairs;
-  for (const RuleSpec& rule : set.rules)
-    for (size_t slot = 0; slot < rule.slots.size(); slot++)
-      expected_pairs[rule.slots[slot].string_index].insert({rule.rule_id, (uint32_t)slot});
   bool bounds_ok = true, lists_ok = true, dense_ok = true, counts_ok = true;
   std::vector<int> owner(build.rule_list_words, -1);
+  const int banks = scoreboard_banks(build);
+  report.bank_load.assign(banks, 0);
   for (size_t i = 0; i < set.strings.size(); i++) {
     uint32_t id = built.string_ids[i];
     uint32_t list_word, bounds;
@@ -307,13 +375,9 @@ Report verify(const Build& build, const RuleSet& set, const BuiltTables& built, 
     }
     bounds_ok &= (bounds & 0x3fff) == set.strings[i].lo && (bounds >> 16 & 0x3fff) == set.strings[i].hi;
 
-    // Each column of a word names rules of one residue mod 4, so a list needs its longest column
-    std::array<uint32_t, 4> per_column{};
-    for (const auto& pair : expected_pairs[i]) per_column[pair.first % 4]++;
+    // Walk the list, each column naming entry (field x 4) + column
     uint32_t pointer = list_word & 0x1fff, count = list_word >> 16 & 0x1fff;
-    counts_ok &= count == *std::max_element(per_column.begin(), per_column.end());
-
-    std::multiset<std::pair<uint32_t, uint32_t>> decoded;
+    std::array<uint32_t, 4> per_column{};
     for (uint32_t word = pointer; word < pointer + count; word++) {
       if (word >= (uint32_t)build.rule_list_words || owner[word] >= 0) {
         dense_ok = false;
@@ -322,32 +386,63 @@ Report verify(const Build& build, const RuleSet& set, const BuiltTables& built, 
       owner[word] = i;
       for (int column = 0; column < 4; column++) {
         uint32_t field = bank.word(0x41, word, column / 2) >> 16 * (column % 2) & 0xffff;
-        if (field & 1) decoded.insert({(field >> 3) * 4 + column, field >> 1 & 3});
+        if (!(field & 1)) continue;
+        uint32_t rule_entry = (field >> 3) * 4 + column;
+        per_column[column]++;
+        auto found = decoded.find(rule_entry);
+        if (found == decoded.end()) {
+          lists_ok = false;
+          continue;
+        }
+        found->second.named_by.insert({(uint32_t)i, field >> 1 & 3});
+        if (one_byte_string(set, i)) report.bank_load[rule_entry % banks]++;
       }
     }
-    lists_ok &= decoded == expected_pairs[i];
+
+    // A list needs exactly its longest column, because each column holds one residue of the entry mod 4
+    counts_ok &= count == *std::max_element(per_column.begin(), per_column.end());
     report.list_words += count;
   }
   check(bounds_ok, name + ": string bounds in the signature and short entries");
-  check(lists_ok, name + ": rule lists decode back to the rule set");
-  check(counts_ok, name + ": rule-list word counts as short as the columns allow");
   check(dense_ok, name + ": rule lists inside the table and disjoint");
+  check(counts_ok, name + ": rule-list word counts as short as the columns allow");
 
-  // Rule table
-  bool rules_ok = true;
-  std::set<uint32_t> rule_ids;
-  for (const RuleSpec& rule : set.rules) {
-    rule_ids.insert(rule.rule_id);
-    uint32_t w0 = bank.word(0x42, rule.rule_id, 0);
-    rules_ok &= (w0 & 1) && (w0 >> 1 & 0xf) == (1u << rule.slots.size()) - 1 && (w0 >> 8 & 0xff) == rule.header_class;
-    for (size_t slot = 0; slot < rule.slots.size(); slot++) {
-      uint32_t window = bank.word(0x42, rule.rule_id, 1 + slot);
-      rules_ok &= (window & 0x3fff) == rule.slots[slot].lo && (window >> 16 & 0x3fff) == rule.slots[slot].hi;
-    }
+  // The valid entries, read through their rule IDs and the lists naming them, give back the rule set
+  std::multiset<DecodedRule> from_image, from_set;
+  for (const auto& [index, rule] : decoded) from_image.insert(rule);
+  for (const RuleSpec& rule : set.rules) from_set.insert(expected_rule(rule));
+  check(lists_ok && from_image == from_set, name + ": rule table and rule lists decode back to the rule set (" +
+                                                std::to_string(from_image.size()) + " valid entries for " +
+                                                std::to_string(from_set.size()) + " rules)");
+
+  // Entries reported by the builder, forced ones where asked
+  bool entries_ok = built.rule_entries.size() == set.rules.size() && built.id_entries.size() == (size_t)build.rules;
+  bool forced_ok = true;
+  std::vector<int32_t> first_entry(build.rules, -1);
+  for (size_t r = 0; entries_ok && r < set.rules.size(); r++) {
+    auto found = decoded.find(built.rule_entries[r]);
+    entries_ok &= found != decoded.end() && found->second == expected_rule(set.rules[r]);
+    if (set.rules[r].entry >= 0) forced_ok &= built.rule_entries[r] == (uint32_t)set.rules[r].entry;
+    if (first_entry[set.rules[r].rule_id] < 0) first_entry[set.rules[r].rule_id] = built.rule_entries[r];
   }
-  for (int id = 0; id < build.rules; id++)
-    if (!rule_ids.count(id)) rules_ok &= !(bank.word(0x42, id, 0) & 1);
-  check(rules_ok, name + ": rule table entries");
+  entries_ok &= built.id_entries == first_entry;
+  check(entries_ok, name + ": the entry reported for each rule and rule ID holds that rule");
+  check(forced_ok, name + ": forced entries hold their rules");
+
+  // One-byte pairs per scoreboard bank
+  for (const RuleSpec& rule : set.rules)
+    for (const SlotSpec& slot : rule.slots) report.one_byte_pairs += one_byte_string(set, slot.string_index);
+  report.bank_most = *std::max_element(report.bank_load.begin(), report.bank_load.end());
+
+  // Without forced entries every rule sits where the greedy placement puts it, within the bank bound
+  bool builder_placed =
+      std::all_of(set.rules.begin(), set.rules.end(), [](const RuleSpec& rule) { return rule.entry == -1; });
+  if (builder_placed && built.rule_entries.size() == set.rules.size()) {
+    check(built.rule_entries == greedy_entries(build, set), name + ": rules placed by the greedy rule");
+    int bound = report.one_byte_pairs / banks + 4;
+    check(report.bank_most <= bound, name + ": at most " + std::to_string(bound) + " one-byte pairs in a bank (" +
+                                         std::to_string(report.bank_most) + ")");
+  }
 
   // Classifier tables
   bool classifier_ok = true;
@@ -498,13 +593,210 @@ void print_fill(const Build& build, const Report& report, const std::string& nam
 }
 
 // Rule-list words a set needs under the column rule
-int list_words(const RuleSet& set) {
+int list_words(const RuleSet& set, const std::vector<uint32_t>& entries) {
   std::vector<std::array<int, 4>> columns(set.strings.size(), {0, 0, 0, 0});
-  for (const RuleSpec& rule : set.rules)
-    for (const SlotSpec& slot : rule.slots) columns[slot.string_index][rule.rule_id % 4]++;
+  for (size_t r = 0; r < set.rules.size(); r++)
+    for (const SlotSpec& slot : set.rules[r].slots) columns[slot.string_index][entries[r] % 4]++;
   int total = 0;
   for (const auto& column : columns) total += *std::max_element(column.begin(), column.end());
   return total;
+}
+
+// Short table of distinct one-byte strings, Bloom classes of as many strings and rules of random
+// strings, as many as give each string 3.27 (rule, slot) pairs on average, with random IDs
+RuleSet one_byte_table(const Build& build, std::mt19937_64& rng) {
+  RuleSet set = random_rule_set(build, {build.short_entries, build.short_entries, 1, 0}, rng);
+  set.rules = random_rules(build, set, (int)(3.27 * set.strings.size() / 2.5), rng);
+  std::vector<uint32_t> ids(build.rules);
+  for (int id = 0; id < build.rules; id++) ids[id] = id;
+  std::shuffle(ids.begin(), ids.end(), rng);
+  for (size_t r = 0; r < set.rules.size(); r++) set.rules[r].rule_id = ids[r];
+  return set;
+}
+
+int one_byte_slots(const RuleSet& set, const RuleSpec& rule) {
+  int count = 0;
+  for (const SlotSpec& slot : rule.slots) count += one_byte_string(set, slot.string_index);
+  return count;
+}
+
+// Give rules IDs of one residue until they hold the given number of one-byte pairs, or every
+// rule with one-byte pairs when limit is zero, and return the pairs so crowded
+int crowd_ids(const Build& build, RuleSet& set, std::mt19937_64& rng, uint32_t modulus, int limit) {
+  uint32_t residue = rng() % modulus;
+  std::vector<uint32_t> same, other;
+  for (int id = 0; id < build.rules; id++) (id % modulus == residue ? same : other).push_back(id);
+  std::shuffle(same.begin(), same.end(), rng);
+  std::shuffle(other.begin(), other.end(), rng);
+  std::vector<size_t> order(set.rules.size());
+  for (size_t r = 0; r < order.size(); r++) order[r] = r;
+  std::stable_sort(order.begin(), order.end(), [&](size_t a, size_t b) {
+    return one_byte_slots(set, set.rules[a]) > one_byte_slots(set, set.rules[b]);
+  });
+  int crowded = 0;
+  size_t next_same = 0, next_other = 0;
+  for (size_t r : order) {
+    int count = one_byte_slots(set, set.rules[r]);
+    bool fits = limit == 0 || crowded + count <= limit;
+    if (count > 0 && fits && next_same < same.size()) {
+      set.rules[r].rule_id = same[next_same++];
+      crowded += count;
+    } else {
+      set.rules[r].rule_id = other[next_other++];
+    }
+  }
+  return crowded;
+}
+
+// Most one-byte pairs in one bank if the bank were fixed by the rule ID
+int id_bank_most(const Build& build, const RuleSet& set) {
+  std::vector<int> load(scoreboard_banks(build), 0);
+  for (const RuleSpec& rule : set.rules) load[rule.rule_id % load.size()] += one_byte_slots(set, rule);
+  return *std::max_element(load.begin(), load.end());
+}
+
+void placement_tests(const Build& build, const std::string& tag) {
+  const int banks = scoreboard_banks(build);
+  const int rows = build.rules / banks;
+
+  // One-byte tables with random IDs and with IDs crowding one residue
+  struct Crowding {
+    uint32_t modulus;  // zero for random IDs
+    int limit;         // one-byte pairs on the residue, zero for as many as IDs allow
+  };
+  int table = 0;
+  for (Crowding crowding : {Crowding{0, 0}, Crowding{0, 0}, Crowding{0, 0}, Crowding{0, 0}, Crowding{0, 0},
+                            Crowding{0, 0}, Crowding{32, 19}, Crowding{64, 19}, Crowding{32, 0}, Crowding{64, 0}}) {
+    std::mt19937_64 rng(2000 + table++);
+    RuleSet set = one_byte_table(build, rng);
+    std::string name = tag + " one-byte table " + std::to_string(table);
+    if (crowding.modulus) {
+      int crowded = crowd_ids(build, set, rng, crowding.modulus, crowding.limit);
+      name += ", " + std::to_string(crowded) + " one-byte pairs on one residue mod " + std::to_string(crowding.modulus);
+      if (crowding.limit) check(crowded == crowding.limit, name + ": IDs crowded as asked");
+    } else {
+      name += ", random IDs";
+    }
+    BuiltTables built = build_tables(build, set, rng);
+    check(built.ok, name + ": builds" + (built.ok ? "" : " (" + built.error + ")"));
+    if (!built.ok) continue;
+    Report report = verify(build, set, built, name);
+    printf("  %s: %zu rules, %d one-byte pairs, at most %d in a bank (%d with banks by rule ID)\n", name.c_str(),
+           set.rules.size(), report.one_byte_pairs, report.bank_most, id_bank_most(build, set));
+    if (!build.small) check(report.bank_most <= 13, name + ": at most 13 one-byte pairs in a bank");
+  }
+
+  // Full tables with a one-byte short table
+  {
+    std::mt19937_64 rng(2100);
+    RuleSet set = random_rule_set(build, {build.class_strings, build.short_entries, 1, build.rules}, rng);
+    std::string name = tag + " full tables with a one-byte short table";
+    BuiltTables built = build_tables(build, set, rng);
+    check(built.ok, name + ": builds" + (built.ok ? "" : " (" + built.error + ")"));
+    if (built.ok) {
+      Report report = verify(build, set, built, name);
+      printf("  %s: %d one-byte pairs, at most %d in a bank (%d with banks by rule ID), %d rule-list words\n",
+             name.c_str(), report.one_byte_pairs, report.bank_most, id_bank_most(build, set), report.list_words);
+      if (!build.small) check(report.bank_most <= 13, name + ": at most 13 one-byte pairs in a bank");
+    }
+  }
+
+  // Every rule of a table forced into one bank, the rest of a bank's rows left to the builder
+  {
+    std::mt19937_64 rng(2200);
+    RuleSet set = one_byte_table(build, rng);
+    const int bank = 5;
+    for (int r = 0; r < rows; r++) set.rules[r].entry = bank + banks * (rows - 1 - r);
+    std::string name = tag + " " + std::to_string(rows) + " rules forced into bank " + std::to_string(bank);
+    BuiltTables built = build_tables(build, set, rng);
+    check(built.ok, name + ": builds" + (built.ok ? "" : " (" + built.error + ")"));
+    if (built.ok) {
+      Report report = verify(build, set, built, name);
+      int forced_pairs = 0;
+      for (int r = 0; r < rows; r++) forced_pairs += one_byte_slots(set, set.rules[r]);
+      bool only_forced = true;
+      for (size_t r = rows; r < set.rules.size(); r++) only_forced &= (int)built.rule_entries[r] % banks != bank;
+      int other_most = 0;
+      for (int other = 0; other < banks; other++)
+        if (other != bank) other_most = std::max(other_most, report.bank_load[other]);
+      printf("  %s: %d one-byte pairs in it, at most %d in another bank\n", name.c_str(), report.bank_load[bank],
+             other_most);
+      check(report.bank_load[bank] == forced_pairs && only_forced, name + ": the bank holds exactly the forced rules");
+    }
+
+    RuleSet alone;
+    alone.strings = set.strings;
+    alone.classes = set.classes;
+    for (int r = 0; r < 20; r++) {
+      alone.rules.push_back(set.rules[r]);
+      alone.rules.back().entry = bank + banks * r;
+    }
+    name = tag + " table of 20 rules all in bank " + std::to_string(bank);
+    built = build_tables(build, alone, rng);
+    check(built.ok, name + ": builds" + (built.ok ? "" : " (" + built.error + ")"));
+    if (built.ok) {
+      Report report = verify(build, alone, built, name);
+      int pairs = 0;
+      for (const RuleSpec& rule : alone.rules) pairs += one_byte_slots(alone, rule);
+      check(report.bank_load[bank] == pairs && report.one_byte_pairs == pairs,
+            name + ": every one-byte pair in that bank (" + std::to_string(report.bank_load[bank]) + ")");
+    }
+  }
+
+  // IDs descending while entries ascend, and two rules with one ID
+  {
+    std::mt19937_64 rng(2300);
+    RuleSet set = one_byte_table(build, rng);
+    set.rules.resize(40);
+    for (size_t r = 0; r < set.rules.size(); r++) {
+      set.rules[r].rule_id = build.rules - 1 - 3 * r;
+      set.rules[r].entry = 2 * r;
+    }
+    std::string name = tag + " IDs descending over ascending entries";
+    BuiltTables built = build_tables(build, set, rng);
+    check(built.ok, name + ": builds" + (built.ok ? "" : " (" + built.error + ")"));
+    if (built.ok) verify(build, set, built, name);
+
+    set.rules[7].rule_id = set.rules[3].rule_id;
+    for (RuleSpec& rule : set.rules) rule.entry = -1;
+    name = tag + " two rules with one ID";
+    built = build_tables(build, set, rng);
+    check(built.ok, name + ": builds" + (built.ok ? "" : " (" + built.error + ")"));
+    if (built.ok) {
+      verify(build, set, built, name);
+      check(built.rule_entries[3] != built.rule_entries[7] &&
+                built.id_entries[set.rules[3].rule_id] == (int32_t)built.rule_entries[3],
+            name + ": two entries, the ID reported at the first rule's");
+    }
+  }
+
+  // Forced entries out of range or clashing, and more rules than entries
+  {
+    std::mt19937_64 rng(2400);
+    RuleSet set = one_byte_table(build, rng);
+    set.rules.resize(10);
+    for (int32_t entry : {build.rules, -2}) {
+      RuleSet bad = set;
+      bad.rules[4].entry = entry;
+      BuiltTables built = build_tables(build, bad, rng);
+      check(!built.ok && !built.error.empty(),
+            tag + " forced entry " + std::to_string(entry) + ": refused (" + built.error + ")");
+    }
+    RuleSet clash = set;
+    clash.rules[2].entry = clash.rules[6].entry = 9;
+    BuiltTables built = build_tables(build, clash, rng);
+    check(!built.ok && !built.error.empty(), tag + " two rules forced to one entry: refused (" + built.error + ")");
+
+    RuleSet crowded = set;
+    crowded.rules.clear();
+    for (int r = 0; r <= build.rules; r++) crowded.rules.push_back({(uint32_t)(r % build.rules), 0, {{0, 0, 16383}}});
+    built = build_tables(build, crowded, rng);
+    check(!built.ok && !built.error.empty(), tag + " more rules than entries: refused (" + built.error + ")");
+    crowded.rules.pop_back();
+    built = build_tables(build, crowded, rng);
+    check(built.ok, tag + " a rule in every entry: builds" + (built.ok ? "" : " (" + built.error + ")"));
+  }
+  printf("  placement done\n");
 }
 
 void run_build(const Build& build, const std::string& cases_dir) {
@@ -521,6 +813,8 @@ void run_build(const Build& build, const std::string& cases_dir) {
     if (built.ok) verify(build, set, built, name);
   }
   printf("  random sets done\n");
+
+  placement_tests(build, tag);
 
   // Full tables
   for (int seed = 1; seed <= 2; seed++) {
@@ -688,6 +982,38 @@ void run_build(const Build& build, const std::string& cases_dir) {
       passed = passed_before;
       check(changed && caught > 0, tag + " " + corruption.name + ": caught by the decoder");
     }
+
+    // Change a rule-table entry or the entries the builder reports
+    struct RuleCorruption {
+      const char* name;
+      int kind;
+    };
+    for (RuleCorruption corruption : {RuleCorruption{"rule ID changed", 0}, RuleCorruption{"rule class changed", 1},
+                                      RuleCorruption{"rule moved to a free entry", 2},
+                                      RuleCorruption{"rule IDs of two entries swapped", 3},
+                                      RuleCorruption{"reported entry changed", 4}}) {
+      BuiltTables broken = built;
+      std::vector<TableEntry*> valid, free;
+      for (TableEntry& entry : broken.image)
+        if (entry.table == 0x42) (entry.words[0] & 1 ? valid : free).push_back(&entry);
+      if (corruption.kind == 0) valid[0]->words[0] ^= 1u << 16;
+      if (corruption.kind == 1) valid[0]->words[0] ^= 1u << 8;
+      if (corruption.kind == 2) std::swap(valid[0]->words, free[0]->words);
+      if (corruption.kind == 3) {
+        uint32_t ids = (valid[0]->words[0] ^ valid[1]->words[0]) & 0xffff0000u;
+        valid[0]->words[0] ^= ids;
+        valid[1]->words[0] ^= ids;
+      }
+      if (corruption.kind == 4) broken.rule_entries[0] = free[0]->index;
+      int failed_before = failed, passed_before = passed;
+      quiet = true;
+      verify(build, set, broken, "corrupted");
+      quiet = false;
+      int caught = failed - failed_before;
+      failed = failed_before;
+      passed = passed_before;
+      check(caught > 0, tag + " " + corruption.name + ": caught by the decoder");
+    }
   }
 
   // Prefix groups of 1 to 5, 9 and 32 in each class
@@ -762,15 +1088,18 @@ void run_build(const Build& build, const std::string& cases_dir) {
     built = build_tables(build, shorts, rng);
     check(!built.ok, tag + " short overflow: refused");
 
-    // Each string named only by rules of one residue, so every pair takes a word
+    // Each string named only by entries of one residue, so every pair takes a word
     RuleSet skewed;
     for (int i = 0; i < 16; i++) skewed.strings.push_back({random_bytes(rng, 5 + i % 3), 0, 16383});
     skewed.classes.push_back(ClassSpec());
+    std::vector<uint32_t> skewed_entries;
     for (int id = 0; id < build.rules; id++) {
       uint32_t group = 4 * (id % 4);
-      skewed.rules.push_back({(uint32_t)id, 0, {{group, 0, 16383}, {group + 1, 0, 16383}, {group + 2, 0, 16383}, {group + 3, 0, 16383}}});
+      skewed.rules.push_back(
+          {(uint32_t)id, 0, {{group, 0, 16383}, {group + 1, 0, 16383}, {group + 2, 0, 16383}, {group + 3, 0, 16383}}, id});
+      skewed_entries.push_back(id);
     }
-    int words = list_words(skewed);
+    int words = list_words(skewed, skewed_entries);
     built = build_tables(build, skewed, rng);
     printf("  %s: four strings per rule, one column per string, %d rule-list words of %d\n", tag.c_str(), words,
            build.rule_list_words);
@@ -790,7 +1119,7 @@ void run_build(const Build& build, const std::string& cases_dir) {
         rule.slots.clear();
         for (uint32_t index : chosen) rule.slots.push_back({index, 0, 16383});
       }
-      worst = std::max(worst, list_words(set));
+      worst = std::max(worst, list_words(set, greedy_entries(build, set)));
       if (seed == 1) {
         BuiltTables built = build_tables(build, set, rng);
         check(built.ok, tag + " four strings per rule: builds" + (built.ok ? "" : " (" + built.error + ")"));
