@@ -104,7 +104,8 @@ bool table_shape(const Build& build, uint8_t table, uint32_t& entries, TableWord
   }
   if (table == kTableRule) {
     entries = build.rules;
-    mask[0] = 1u | (0xFu << 1) | (low_mask(index_bits(build.header_classes)) << 8);
+    mask[0] = 1u | (0xFu << 1) | (low_mask(index_bits(build.header_classes)) << 8) |
+              (low_mask(index_bits(build.rules)) << 16);
     for (int word = 1; word <= 4; ++word) mask[word] = window;
     return true;
   }
@@ -767,7 +768,7 @@ std::vector<std::pair<uint32_t, uint32_t>> Model::State::search(
   return events;
 }
 
-// Rules fired by a packet's events
+// Rules fired by a packet's events, as the stored IDs of the fired entries in ascending order
 std::vector<uint32_t> Model::State::fire(
     int bank_index, const std::vector<bool>& classes,
     const std::vector<std::pair<uint32_t, uint32_t>>& events) const {
@@ -785,24 +786,27 @@ std::vector<uint32_t> Model::State::fire(
         uint32_t field = (list[column / 2] >> (16 * (column % 2))) & 0xFFFF;
         if (!(field & 1)) continue;
         uint32_t slot = (field >> 1) & 3;
-        uint32_t rule = ((field >> 3) & 0x7FF) * 4 + column;
-        TableWords rule_entry = bank.read(kTableRule, rule);
+        uint32_t entry = ((field >> 3) & 0x7FF) * 4 + column;
+        TableWords rule_entry = bank.read(kTableRule, entry);
         uint32_t lo = rule_entry[1 + slot] & 0x3FFF;
         uint32_t hi = (rule_entry[1 + slot] >> 16) & 0x3FFF;
-        if (end >= lo && (hi == kUnlimited || end <= hi)) satisfied[rule] |= 1u << slot;
+        if (end >= lo && (hi == kUnlimited || end <= hi)) satisfied[entry] |= 1u << slot;
       }
     }
   }
 
+  // Every fired entry reports its stored ID, so two entries with one ID report it twice
   std::vector<uint32_t> fired;
-  for (const auto& [rule, slots] : satisfied) {
-    TableWords rule_entry = bank.read(kTableRule, rule);
+  for (const auto& [entry, slots] : satisfied) {
+    TableWords rule_entry = bank.read(kTableRule, entry);
     bool valid = rule_entry[0] & 1;
     uint32_t mask = (rule_entry[0] >> 1) & 0xF;
     uint32_t cls = (rule_entry[0] >> 8) & 0xFF;
     bool class_set = cls < classes.size() && classes[cls];
-    if (valid && mask != 0 && (slots & mask) == mask && class_set) fired.push_back(rule);
+    if (valid && mask != 0 && (slots & mask) == mask && class_set)
+      fired.push_back(rule_entry[0] >> 16);
   }
+  std::sort(fired.begin(), fired.end());
   return fired;
 }
 

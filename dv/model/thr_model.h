@@ -92,7 +92,7 @@ struct PacketResult {
   uint16_t pkt_num = 0;
   uint32_t gen = 0;
   Verdict verdict;
-  std::vector<uint32_t> rules;  // every fired rule, ascending
+  std::vector<uint32_t> rules;  // rule ID of every fired entry, ascending, with repeats
   std::vector<std::pair<uint32_t, uint32_t>> events;  // (string ID, end position)
   ParseResult parse;
   bool uses_context = false;

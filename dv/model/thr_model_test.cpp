@@ -132,12 +132,12 @@ TableWords words(std::initializer_list<uint32_t> values) {
 
 uint32_t window_word(uint32_t lo, uint32_t hi) { return lo | (hi << 16); }
 
-// Rule-list word naming (rule, slot) pairs, each in column rule mod 4
+// Rule-list word naming (entry, slot) pairs, each in column entry mod 4
 TableWords list_word(std::initializer_list<std::pair<uint32_t, uint32_t>> pairs) {
   TableWords result{};
-  for (auto [rule, slot] : pairs) {
-    uint32_t column = 1u | (slot << 1) | ((rule >> 2) << 3);
-    result[(rule % 4) / 2] |= column << (16 * (rule % 2));
+  for (auto [entry, slot] : pairs) {
+    uint32_t column = 1u | (slot << 1) | ((entry >> 2) << 3);
+    result[(entry % 4) / 2] |= column << (16 * (entry % 2));
   }
   return result;
 }
@@ -175,11 +175,13 @@ void add_signature(Model& model, int cls, uint32_t entry, uint32_t id, const std
   model.table_write(uint8_t(kTableSigBase + cls), entry, value);
 }
 
-void add_rule(Model& model, uint32_t rule, uint32_t mask, uint32_t cls,
-              std::array<uint32_t, 4> windows) {
-  model.table_write(kTableRule, rule,
-                    words({1u | (mask << 1) | (cls << 8), windows[0], windows[1], windows[2],
-                           windows[3]}));
+// Rule-table entry, reporting its own entry number as rule ID unless given another
+void add_rule(Model& model, uint32_t entry, uint32_t mask, uint32_t cls,
+              std::array<uint32_t, 4> windows, int64_t rule_id = -1) {
+  uint32_t id = rule_id < 0 ? entry : uint32_t(rule_id);
+  model.table_write(kTableRule, entry,
+                    words({1u | (mask << 1) | (cls << 8) | (id << 16), windows[0], windows[1],
+                           windows[2], windows[3]}));
 }
 
 constexpr uint32_t kAny = (16383u << 16);
@@ -442,14 +444,15 @@ void test_tables() {
   CHECK(back[16] == 0xFFFFFFFF && back[17] == 0x1FFF1FFF && back[18] == 0x3FFF3FFF);
   bank.write(kTableRule, 5, ones);
   back = bank.read(kTableRule, 5);
-  CHECK(back[4] == 0x3FFF3FFF && !back[5] && !back[17] && !back[18]);
+  // Rule ID of 12 bits from bit 16
+  CHECK(back[0] == 0x0FFFFF1F && back[4] == 0x3FFF3FFF && !back[5] && !back[17] && !back[18]);
 
   Build small = Build::small_build();
   TableBank small_bank(small);
   CHECK(!small_bank.valid_index(0x40, 0) && !small_bank.valid_index(0x40, 783));
   small_bank.write(kTableRule, 0, words({0xFFFFFFFF}));
-  // Small build classes need 6 bits
-  CHECK(small_bank.read(kTableRule, 0)[0] == (0x1Fu | (0x3Fu << 8)));
+  // Small build classes need 6 bits and rule IDs 10
+  CHECK(small_bank.read(kTableRule, 0)[0] == (0x1Fu | (0x3Fu << 8) | (0x3FFu << 16)));
 
   // Small build list pointers keep 11 bits and counts all 13
   small_bank.write(kTableShort, 15, ones);
@@ -1203,6 +1206,98 @@ void test_duplicate_ids() {
   CHECK((result.rules == std::vector<uint32_t>{1}));
 }
 
+void test_entry_ids() {
+  begin("rule IDs stored in entries");
+  Model model(Build::large());
+  load_basics(model);
+  model.set_ctrl(true, false);
+
+  // "e" names entries 0, 1, 2, 3, 64 and 4095, whose IDs descend as the entries ascend. Entry 7
+  // holds ID 0 and fires with "f" only, and entry 2's number is the ID of entry 64.
+  add_short(model, 0, "e", 0, 16383, 0, 2);
+  add_short(model, 1, "f", 0, 16383, 2, 1);
+  model.table_write(kTableRuleList, 0, list_word({{0, 0}, {1, 0}, {2, 0}, {3, 0}}));
+  model.table_write(kTableRuleList, 1, list_word({{64, 0}, {4095, 0}}));
+  model.table_write(kTableRuleList, 2, list_word({{7, 0}}));
+  add_rule(model, 0, 1, 0, {kAny, 0, 0, 0}, 4000);
+  add_rule(model, 1, 1, 0, {kAny, 0, 0, 0}, 3000);
+  add_rule(model, 2, 1, 0, {kAny, 0, 0, 0}, 900);
+  add_rule(model, 3, 1, 0, {kAny, 0, 0, 0}, 65);
+  add_rule(model, 64, 1, 0, {kAny, 0, 0, 0}, 2);
+  add_rule(model, 4095, 1, 0, {kAny, 0, 0, 0}, 1);
+  add_rule(model, 7, 1, 0, {kAny, 0, 0, 0}, 0);
+  model.swap();
+
+  FrameSpec spec = tcp(0, "e");
+  spec.protocol = 17;
+  auto result = model.process(make_frame(spec), false);
+  // The three lowest stored IDs come from the three highest entries
+  CHECK((result.rules == std::vector<uint32_t>{1, 2, 65, 900, 3000, 4000}));
+  CHECK(result.verdict.rule_count == 6 && result.verdict.overflow);
+  CHECK(result.verdict.rule_ids == (std::array<uint32_t, 3>{1, 2, 65}));
+
+  // ID 0 fires like any other and reads as zero in the verdict
+  spec.payload = "f";
+  result = model.process(make_frame(spec), false);
+  CHECK((result.rules == std::vector<uint32_t>{0}) && result.verdict.rule_count == 1);
+  CHECK(result.verdict.rule_ids == (std::array<uint32_t, 3>{0, 0, 0}) && !result.verdict.overflow);
+  CHECK(model.bank(1).read(kTableRule, 4095)[0] == 0x00010003u &&
+        model.bank(1).read(kTableRule, 0)[0] == 0x0FA00003u);
+
+  begin("one rule ID in two fired entries");
+  Model twice(Build::large());
+  load_basics(twice);
+  twice.set_ctrl(true, false);
+
+  // Entries 10 and 75 (banks 10 and 11) both report ID 42, and entry 5 reports 50 and entry 6 60
+  add_short(twice, 0, "d", 0, 16383, 0, 1);
+  add_short(twice, 1, "g", 0, 16383, 1, 2);
+  twice.table_write(kTableRuleList, 0, list_word({{10, 0}, {75, 0}, {5, 0}}));
+  twice.table_write(kTableRuleList, 1, list_word({{75, 1}, {6, 0}}));
+  twice.table_write(kTableRuleList, 2, list_word({{10, 1}}));
+  add_rule(twice, 10, 1, 0, {kAny, kAny, 0, 0}, 42);
+  add_rule(twice, 75, 3, 0, {kAny, kAny, 0, 0}, 42);
+  add_rule(twice, 5, 1, 0, {kAny, 0, 0, 0}, 50);
+  add_rule(twice, 6, 1, 0, {kAny, 0, 0, 0}, 60);
+  twice.swap();
+
+  // "d" alone fires entries 10 and 5, and entry 75 lacks slot 1
+  spec.payload = "d";
+  result = twice.process(make_frame(spec), false);
+  CHECK((result.rules == std::vector<uint32_t>{42, 50}) && result.verdict.rule_count == 2);
+
+  // With "g" both entries of ID 42 fire, so the ID is counted twice and takes two places
+  spec.payload = "dg";
+  result = twice.process(make_frame(spec), false);
+  CHECK((result.rules == std::vector<uint32_t>{42, 42, 50, 60}));
+  CHECK(result.verdict.rule_count == 4 && result.verdict.overflow);
+  CHECK(result.verdict.rule_ids == (std::array<uint32_t, 3>{42, 42, 50}) && !result.duplicate_ids);
+
+  begin("rule ID field read back");
+  Model small(Build::small_build());
+  load_basics(small);
+  small.set_ctrl(true, false);
+
+  // A small build keeps 10 ID bits, so ID 0xABC is stored, read and reported as 0x2BC
+  add_short(small, 0, "s", 0, 16383, 0, 1);
+  small.table_write(kTableRuleList, 0, list_word({{1023, 0}}));
+  add_rule(small, 1023, 1, 0, {kAny, 0, 0, 0}, 0xABC);
+  CHECK(small.table_read(kTableRule, 1023)[0] == (0x3u | (0x2BCu << 16)));
+  small.swap();
+  spec.payload = "s";
+  result = small.process(make_frame(spec), false);
+  CHECK((result.rules == std::vector<uint32_t>{0x2BC}) && result.verdict.rule_ids[0] == 0x2BC);
+
+  // The large build keeps all 12 bits, and each bank keeps its own IDs across a swap
+  Model large(Build::large());
+  add_rule(large, 9, 1, 0, {kAny, 0, 0, 0}, 0xABC);
+  large.swap();
+  add_rule(large, 9, 1, 0, {kAny, 0, 0, 0}, 0x123);
+  CHECK(large.bank(1).read(kTableRule, 9)[0] == (0x3u | (0xABCu << 16)));
+  CHECK(large.bank(0).read(kTableRule, 9)[0] == (0x3u | (0x123u << 16)));
+  CHECK(large.table_read(kTableRule, 9)[0] >> 16 == 0x123);
+}
+
 // Brute-force search over the whole stream of one flow cut into random segments
 void test_random_stream() {
   begin("random segments against a search of the whole stream");
@@ -1300,6 +1395,7 @@ int main() {
   test_high_ids();
   test_bank_fields();
   test_duplicate_ids();
+  test_entry_ids();
   test_random_stream();
   std::printf("%d passed, %d failed\n", passed, failed);
   return failed == 0 ? 0 : 1;
