@@ -20,6 +20,8 @@
 #define THR_ADDR_ENTRIES 16u
 #define THR_PORT_RANGES 16u
 #define THR_RULES 1024u
+#define THR_RULE_ID_W 10u
+#define THR_SCOREBOARD_BANKS 32u
 #define THR_RULE_LIST_WORDS 2048u
 #define THR_BUCKETS 64u
 #define THR_BUCKET_W 6u
@@ -34,6 +36,8 @@
 #define THR_ADDR_ENTRIES 64u
 #define THR_PORT_RANGES 64u
 #define THR_RULES 4096u
+#define THR_RULE_ID_W 12u
+#define THR_SCOREBOARD_BANKS 64u
 #define THR_RULE_LIST_WORDS 8192u
 #define THR_BUCKETS 256u
 #define THR_BUCKET_W 8u
@@ -299,7 +303,7 @@
 #define THR_LINK_W0_VALID_SHIFT 31
 #define THR_LINK_W0_VALID_MASK 0x80000000u
 
-/* Rule list, column i in word i / 2 at bit 16 x (i mod 2), rule ID (field x 4) + i */
+/* Rule list, column i in word i / 2 at bit 16 x (i mod 2), naming rule-table entry (field x 4) + i */
 #define THR_RULE_LIST_COLUMN_WORD(i) ((uint32_t)(i) / 2u)
 #define THR_RULE_LIST_COLUMN_SHIFT(i) (16u * ((uint32_t)(i) % 2u))
 #define THR_RULE_LIST_COLUMN_MASK 0x0000FFFFu
@@ -310,13 +314,15 @@
 #define THR_COLUMN_RULE_SHIFT 3
 #define THR_COLUMN_RULE_MASK 0x3FF8u
 
-/* Rule table, window of slot s in word 1 + s */
+/* Rule table, entry e in scoreboard bank e mod THR_SCOREBOARD_BANKS, window of slot s in word 1 + s */
 #define THR_RULE_W0_VALID_SHIFT 0
 #define THR_RULE_W0_VALID_MASK 0x00000001u
 #define THR_RULE_W0_SLOT_MASK_SHIFT 1
 #define THR_RULE_W0_SLOT_MASK_MASK 0x0000001Eu
 #define THR_RULE_W0_CLASS_SHIFT 8
 #define THR_RULE_W0_CLASS_MASK 0x0000FF00u
+#define THR_RULE_W0_RULE_ID_SHIFT 16
+#define THR_RULE_W0_RULE_ID_MASK (((1u << THR_RULE_ID_W) - 1u) << 16)
 #define THR_RULE_WINDOW_WORD(s) (1u + (uint32_t)(s))
 #define THR_RULE_WINDOW_LO_SHIFT 0
 #define THR_RULE_WINDOW_LO_MASK 0x00003FFFu
@@ -363,10 +369,10 @@
 #define THR_MATCH_RULE_ID_SHIFT 16
 #define THR_MATCH_RULE_ID_MASK 0x0FFF0000u
 
-/* Rule-list column from a rule ID and slot, and the rule ID it names */
-static inline uint32_t thr_column(uint32_t rule_id, uint32_t slot) {
+/* Rule-list column from a rule-table entry and slot, and the entry it names */
+static inline uint32_t thr_column(uint32_t entry, uint32_t slot) {
   return THR_PUT(THR_COLUMN_VALID, 1u) | THR_PUT(THR_COLUMN_SLOT, slot) |
-         THR_PUT(THR_COLUMN_RULE, rule_id >> 2);
+         THR_PUT(THR_COLUMN_RULE, entry >> 2);
 }
 
 static inline uint32_t thr_column_rule(uint32_t column, uint32_t position) {
