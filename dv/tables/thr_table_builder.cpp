@@ -9,6 +9,7 @@
 #include <map>
 #include <set>
 #include <sstream>
+#include <tuple>
 
 namespace thr {
 namespace {
@@ -249,9 +250,10 @@ class Placer {
   std::vector<Undo> undo_;
 };
 
-// Place forced rules, then the rest by descending one-byte pairs, all pairs and ascending ID, each in
-// the bank with the fewest one-byte pairs that has a free row (ties to the fewest pairs in all, then
-// the lowest bank) at its lowest free row
+// Place forced rules, then the rest by descending one-byte pairs, all pairs and ascending ID, each at
+// the lowest free row of the bank with the fewest one-byte pairs. Ties go to the column (bank mod 4)
+// holding the fewest entries already named by the rule's strings, which keeps their lists short,
+// then to the fewest pairs in all, then to the lowest bank.
 bool place_rules(const Build& build, const RuleSet& set, std::vector<uint32_t>& entries, std::string& error) {
   const int banks = scoreboard_banks(build);
   const int rows = build.rules / banks;
@@ -262,9 +264,11 @@ bool place_rules(const Build& build, const RuleSet& set, std::vector<uint32_t>& 
   entries.assign(set.rules.size(), 0);
   std::vector<int> owner(build.rules, -1);
   std::vector<int> bank_one_byte(banks, 0), bank_pairs(banks, 0), bank_used(banks, 0);
+  std::vector<std::vector<uint32_t>> named(set.strings.size());
   auto take = [&](size_t r, uint32_t entry) {
     owner[entry] = r;
     entries[r] = entry;
+    for (const SlotSpec& slot : set.rules[r].slots) named[slot.string_index].push_back(entry);
     bank_one_byte[entry % banks] += one_byte[r];
     bank_pairs[entry % banks] += set.rules[r].slots.size();
     bank_used[entry % banks]++;
@@ -299,12 +303,22 @@ bool place_rules(const Build& build, const RuleSet& set, std::vector<uint32_t>& 
     return set.rules[a].rule_id < set.rules[b].rule_id;
   });
   for (size_t r : free_rules) {
+    // Count each entry named by the rule's strings once per column
+    std::vector<uint32_t> sharing;
+    for (const SlotSpec& slot : set.rules[r].slots)
+      sharing.insert(sharing.end(), named[slot.string_index].begin(), named[slot.string_index].end());
+    std::sort(sharing.begin(), sharing.end());
+    sharing.erase(std::unique(sharing.begin(), sharing.end()), sharing.end());
+    std::array<int, 4> column_named{};
+    for (uint32_t entry : sharing) column_named[entry % 4]++;
+
     int best = -1;
+    auto key = [&](int bank) {
+      return std::make_tuple(bank_one_byte[bank], column_named[bank % 4], bank_pairs[bank]);
+    };
     for (int bank = 0; bank < banks; bank++) {
       if (bank_used[bank] == rows) continue;
-      if (best < 0 || bank_one_byte[bank] < bank_one_byte[best] ||
-          (bank_one_byte[bank] == bank_one_byte[best] && bank_pairs[bank] < bank_pairs[best]))
-        best = bank;
+      if (best < 0 || key(bank) < key(best)) best = bank;
     }
     int row = 0;
     while (owner[row * banks + best] >= 0) row++;

@@ -188,6 +188,11 @@ struct Report {
   double fill[3][4] = {};
   int store_used[3] = {};
   int list_words = 0;
+  int list_shortest = 0;           // sum of the shortest list each string can have
+  int one_byte_list_words = 0;
+  int one_byte_list_shortest = 0;
+  std::vector<int> string_words;   // per string, from the image
+  std::vector<int> string_shortest;
   int longest_walk = 0;
   int one_byte_pairs = 0;  // P, from the rule set
   int bank_most = 0;       // most one-byte pairs in one scoreboard bank, from the image
@@ -221,8 +226,10 @@ DecodedRule expected_rule(const RuleSpec& rule) {
 bool one_byte_string(const RuleSet& set, uint32_t string_index) { return set.strings[string_index].bytes.size() == 1; }
 
 // Greedy placement written from the rule: rules by descending one-byte pairs, pairs and ascending
-// ID, each to the lowest row of the bank with the fewest one-byte pairs, then pairs, then the lowest bank
-std::vector<uint32_t> greedy_entries(const Build& build, const RuleSet& set) {
+// ID, each to the lowest row of the bank with the fewest one-byte pairs, then the fewest entries in
+// its column already named by the rule's strings (unless columns is false), then pairs, then the
+// lowest bank
+std::vector<uint32_t> greedy_entries(const Build& build, const RuleSet& set, bool columns = true) {
   const int banks = scoreboard_banks(build);
   const int rows = build.rules / banks;
   std::vector<std::tuple<int, int, uint32_t, size_t>> order;
@@ -232,20 +239,45 @@ std::vector<uint32_t> greedy_entries(const Build& build, const RuleSet& set) {
     order.emplace_back(-one_byte, -(int)set.rules[r].slots.size(), set.rules[r].rule_id, r);
   }
   std::sort(order.begin(), order.end());
-  std::vector<std::tuple<int, int, int>> load(banks);
-  for (int bank = 0; bank < banks; bank++) load[bank] = {0, 0, bank};
+  std::vector<std::pair<int, int>> load(banks, {0, 0});
   std::vector<int> used(banks, 0);
+  std::vector<std::set<uint32_t>> string_entries(set.strings.size());
   std::vector<uint32_t> entries(set.rules.size());
   for (const auto& [minus_one_byte, minus_pairs, id, r] : order) {
-    std::tuple<int, int, int> best{INT32_MAX, INT32_MAX, INT32_MAX};
-    for (int bank = 0; bank < banks; bank++)
-      if (used[bank] < rows) best = std::min(best, load[bank]);
-    int bank = std::get<2>(best);
+    std::set<uint32_t> named;
+    for (const SlotSpec& slot : set.rules[r].slots)
+      named.insert(string_entries[slot.string_index].begin(), string_entries[slot.string_index].end());
+    std::tuple<int, int, int, int> best{INT32_MAX, INT32_MAX, INT32_MAX, INT32_MAX};
+    for (int bank = 0; bank < banks; bank++) {
+      if (used[bank] == rows) continue;
+      int column = !columns ? 0 : std::count_if(named.begin(), named.end(), [&](uint32_t entry) {
+        return entry % 4 == bank % 4u;
+      });
+      best = std::min(best, std::make_tuple(load[bank].first, column, load[bank].second, bank));
+    }
+    int bank = std::get<3>(best);
     entries[r] = used[bank]++ * banks + bank;
-    std::get<0>(load[bank]) -= minus_one_byte;
-    std::get<1>(load[bank]) -= minus_pairs;
+    load[bank].first -= minus_one_byte;
+    load[bank].second -= minus_pairs;
+    for (const SlotSpec& slot : set.rules[r].slots) string_entries[slot.string_index].insert(entries[r]);
   }
   return entries;
+}
+
+// Shortest list each string can have under any placement: a word holds four entries, and a rule
+// that names the string in several slots puts all of them in one column
+std::vector<int> shortest_lists(const RuleSet& set) {
+  std::vector<int> pairs(set.strings.size(), 0), shortest(set.strings.size(), 0);
+  for (const RuleSpec& rule : set.rules) {
+    std::map<uint32_t, int> slots;
+    for (const SlotSpec& slot : rule.slots) slots[slot.string_index]++;
+    for (const auto& [index, count] : slots) {
+      pairs[index] += count;
+      shortest[index] = std::max(shortest[index], count);
+    }
+  }
+  for (size_t i = 0; i < set.strings.size(); i++) shortest[i] = std::max(shortest[i], (pairs[i] + 3) / 4);
+  return shortest;
 }
 
 // Read the image back and compare it with the rule set
@@ -358,6 +390,8 @@ Report verify(const Build& build, const RuleSet& set, const BuiltTables& built, 
   std::vector<int> owner(build.rule_list_words, -1);
   const int banks = scoreboard_banks(build);
   report.bank_load.assign(banks, 0);
+  report.string_words.assign(set.strings.size(), 0);
+  report.string_shortest = shortest_lists(set);
   for (size_t i = 0; i < set.strings.size(); i++) {
     uint32_t id = built.string_ids[i];
     uint32_t list_word, bounds;
@@ -402,6 +436,12 @@ Report verify(const Build& build, const RuleSet& set, const BuiltTables& built, 
     // A list needs exactly its longest column, because each column holds one residue of the entry mod 4
     counts_ok &= count == *std::max_element(per_column.begin(), per_column.end());
     report.list_words += count;
+    report.string_words[i] = count;
+    report.list_shortest += report.string_shortest[i];
+    if (one_byte_string(set, i)) {
+      report.one_byte_list_words += count;
+      report.one_byte_list_shortest += report.string_shortest[i];
+    }
   }
   check(bounds_ok, name + ": string bounds in the signature and short entries");
   check(dense_ok, name + ": rule lists inside the table and disjoint");
@@ -592,13 +632,14 @@ void print_fill(const Build& build, const Report& report, const std::string& nam
   }
 }
 
-// Rule-list words a set needs under the column rule
-int list_words(const RuleSet& set, const std::vector<uint32_t>& entries) {
+// Rule-list words a set needs under the column rule, of every string or of the one-byte strings
+int list_words(const RuleSet& set, const std::vector<uint32_t>& entries, bool one_byte_only = false) {
   std::vector<std::array<int, 4>> columns(set.strings.size(), {0, 0, 0, 0});
   for (size_t r = 0; r < set.rules.size(); r++)
     for (const SlotSpec& slot : set.rules[r].slots) columns[slot.string_index][entries[r] % 4]++;
   int total = 0;
-  for (const auto& column : columns) total += *std::max_element(column.begin(), column.end());
+  for (size_t i = 0; i < set.strings.size(); i++)
+    if (!one_byte_only || one_byte_string(set, i)) total += *std::max_element(columns[i].begin(), columns[i].end());
   return total;
 }
 
@@ -681,8 +722,11 @@ void placement_tests(const Build& build, const std::string& tag) {
     check(built.ok, name + ": builds" + (built.ok ? "" : " (" + built.error + ")"));
     if (!built.ok) continue;
     Report report = verify(build, set, built, name);
-    printf("  %s: %zu rules, %d one-byte pairs, at most %d in a bank (%d with banks by rule ID)\n", name.c_str(),
-           set.rules.size(), report.one_byte_pairs, report.bank_most, id_bank_most(build, set));
+    printf("  %s: %zu rules, %d one-byte pairs, at most %d in a bank (%d with banks by rule ID), one-byte lists %d "
+           "words for %d at the shortest (%d without the column preference)\n",
+           name.c_str(), set.rules.size(), report.one_byte_pairs, report.bank_most, id_bank_most(build, set),
+           report.one_byte_list_words, report.one_byte_list_shortest,
+           list_words(set, greedy_entries(build, set, false), true));
     if (!build.small) check(report.bank_most <= 13, name + ": at most 13 one-byte pairs in a bank");
   }
 
@@ -695,9 +739,38 @@ void placement_tests(const Build& build, const std::string& tag) {
     check(built.ok, name + ": builds" + (built.ok ? "" : " (" + built.error + ")"));
     if (built.ok) {
       Report report = verify(build, set, built, name);
-      printf("  %s: %d one-byte pairs, at most %d in a bank (%d with banks by rule ID), %d rule-list words\n",
-             name.c_str(), report.one_byte_pairs, report.bank_most, id_bank_most(build, set), report.list_words);
+      printf("  %s: %d one-byte pairs, at most %d in a bank (%d with banks by rule ID), %d rule-list words for %d at "
+             "the shortest (%d without the column preference)\n",
+             name.c_str(), report.one_byte_pairs, report.bank_most, id_bank_most(build, set), report.list_words,
+             report.list_shortest, list_words(set, greedy_entries(build, set, false)));
       if (!build.small) check(report.bank_most <= 13, name + ": at most 13 one-byte pairs in a bank");
+    }
+  }
+
+  // Each one-byte string named by four one-slot rules whose IDs differ by the string count, so
+  // that banks chosen by load alone put all four in one column
+  {
+    std::mt19937_64 rng(2150);
+    RuleSet set;
+    const uint32_t strings = build.short_entries;
+    for (uint32_t s = 0; s < strings; s++) set.strings.push_back({{(uint8_t)s}, 0, 16383});
+    for (uint32_t r = 0; r < 4 * strings; r++) set.rules.push_back({r, 0, {{r % strings, 0, 16383}}});
+    set.classes.push_back(ClassSpec());
+    std::string name = tag + " " + std::to_string(set.rules.size()) + " rules, string s named by rules s + " +
+                       std::to_string(strings) + "k";
+    BuiltTables built = build_tables(build, set, rng);
+    check(built.ok, name + ": builds" + (built.ok ? "" : " (" + built.error + ")"));
+    if (built.ok) {
+      Report report = verify(build, set, built, name);
+      int without = list_words(set, greedy_entries(build, set, false), true);
+      int longest = *std::max_element(report.string_words.begin(), report.string_words.end());
+      printf("  %s: one-byte lists %d words for %d at the shortest, longest %d (%d words without the column "
+             "preference)\n",
+             name.c_str(), report.one_byte_list_words, report.one_byte_list_shortest, longest, without);
+      check(without == 4 * (int)strings, name + ": banks by load alone give four words a string (" +
+                                             std::to_string(without) + ")");
+      check(report.string_words == report.string_shortest && longest == 1,
+            name + ": every one-byte list one word (" + std::to_string(report.one_byte_list_words) + " words)");
     }
   }
 
@@ -829,8 +902,10 @@ void run_build(const Build& build, const std::string& cases_dir) {
     check(built.ok, name + ": builds" + (built.ok ? "" : " (" + built.error + ")"));
     if (!built.ok) continue;
     Report report = verify(build, set, built, name);
-    printf("  %s: %d rule-list words of %d, longest walk %d buckets\n", name.c_str(), report.list_words,
-           build.rule_list_words, report.longest_walk);
+    printf("  %s: %d rule-list words of %d for %d at the shortest (%d without the column preference), longest "
+           "walk %d buckets\n",
+           name.c_str(), report.list_words, build.rule_list_words, report.list_shortest,
+           list_words(set, greedy_entries(build, set, false)), report.longest_walk);
     for (int cls = 0; cls < 3; cls++)
       printf("  %s class %d: %d signature entries of %d in %d buckets of %d\n", name.c_str(), cls,
              report.store_used[cls], kBucketEntries * build.buckets, build.buckets, kBucketEntries);
