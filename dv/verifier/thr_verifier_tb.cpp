@@ -145,8 +145,8 @@ struct Reference {
 
     // Words each string's list needs, one a row of its busiest column
     std::vector<std::array<uint32_t, 4>> columns(set.strings.size(), {0, 0, 0, 0});
-    for (const thr::RuleSpec& rule : set.rules)
-      for (const thr::SlotSpec& slot : rule.slots) columns[slot.string_index][rule.rule_id % 4]++;
+    for (size_t r = 0; r < set.rules.size(); r++)
+      for (const thr::SlotSpec& slot : set.rules[r].slots) columns[slot.string_index][built.rule_entries[r] % 4]++;
 
     for (size_t i = 0; i < set.strings.size(); i++) {
       uint32_t id = built.string_ids[i];
