@@ -25,11 +25,16 @@ Testbenches
      - ``dv/model/thr_model_test.cpp``
      - Directed cases of the model itself, worked from the specification, among them
        rule lists that wrap or are empty, bounds of 16,383, IDs outside the Bloom
-       classes, the class-range rule and duplicate IDs
+       classes, the class-range rule, duplicate string IDs, and the rule IDs that fired
+       entries report (IDs in the opposite order to their entries, one ID in two
+       entries, the ID field read back in both builds)
    * - ``make test-tables``
      - ``dv/tables/``
-     - Table builder: bucket chains, displacement tables, rule-list words of the worst
-       spread, the bounds and rule lists in signature and short entries
+     - Table builder: bucket chains, displacement tables, the bounds and rule lists in
+       signature and short entries, the rule table decoded back through the entries'
+       rule IDs, forced entries, rule placement against an independent greedy and its
+       bank bound on random and crowded one-byte tables, and rule-list words against
+       the shortest lists and the worst spread
    * - ``make test-tshark``
      - ``dv/tshark/``
      - Parser fields of the model against tshark on every pcap in ``dv/tests/cases/``
@@ -1584,11 +1589,12 @@ Known gaps
   figures under Coverage, except the unit-test figures of this release's CI check, are
   of the RTL before the correlator sizing change. ``make gate`` passed on the small build
   of the release before this one.
-- The line rate of a one-byte short table depends on how its rule IDs spread over the
-  scoreboard banks (rule ID mod 64, small build mod 32). ``perf_short_bytes_tables``
-  and the correlator testbench's sweep measure a few random tables and two crowded
-  ones at seed 1, so a table beyond those can still fall below one beat a cycle within
-  the bank limit of the specification. The correlator testbench's known misses are
+- The line rate of a one-byte short table depends on how its rule-table entries spread
+  over the scoreboard banks (entry mod 64, small build mod 32). ``make test-tables``
+  checks the table builder's bank loads, but only ``perf_short_bytes_tables`` and the
+  correlator testbench's sweep measure the rate, on a few random tables and two
+  crowded ones at seed 1, so a table beyond those can still fall below one beat a
+  cycle within the bank limit of the specification. The correlator testbench's known misses are
   listed in ``dv/correlator/known_misses.txt`` for seed 1 only.
 - The correlator testbench counts an assertion failure as a failed check and carries on,
   so that one fault does not hide the later tests. The other benches stop at the first
