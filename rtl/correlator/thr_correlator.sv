@@ -378,12 +378,12 @@ module thr_correlator
     entry      = '0;
     for (int c = 0; c < RULE_COLUMNS; c++) begin
       for (int l = 0; l < LIST_BANKS; l++) begin
-        entry_push[c][l]       = lane[l].valid && lane_word[l][c].valid;
-        entry[c][l].bank       = lane[l].bank;
-        entry[c][l].sub        = lane_word[l][c].rule[GROUP_W-1:0];
-        entry[c][l].local_rule = LOCAL_W'(lane_word[l][c].rule >> GROUP_W);
-        entry[c][l].slot       = lane_word[l][c].slot;
-        entry[c][l].end_pos    = lane[l].end_pos;
+        entry_push[c][l]    = lane[l].valid && lane_word[l][c].valid;
+        entry[c][l].bank    = lane[l].bank;
+        entry[c][l].sub     = lane_word[l][c].entry[GROUP_W-1:0];
+        entry[c][l].row     = LOCAL_W'(lane_word[l][c].entry >> GROUP_W);
+        entry[c][l].slot    = lane_word[l][c].slot;
+        entry[c][l].end_pos = lane[l].end_pos;
       end
     end
   end
@@ -394,9 +394,7 @@ module thr_correlator
     fire_t [GROUP_BANKS-1:0] group_fire;
     rule_t [GROUP_BANKS-1:0] group_rdata;
 
-    thr_correlator_rules #(
-        .COLUMN(c)
-    ) u_rules (
+    thr_correlator_rules u_rules (
         .i_clk       (i_clk),
         .i_rst_n     (i_rst_n),
         .i_push      (entry_push[c]),
@@ -414,7 +412,7 @@ module thr_correlator
         .o_rule_data (group_rdata)
     );
 
-    // Number the banks by rule ID mod SUB_BANKS
+    // Number the banks by entry mod SUB_BANKS
     for (genvar sub = 0; sub < GROUP_BANKS; sub++) begin : g_bank
       assign fire_valid[sub*RULE_COLUMNS+c] = group_fire_valid[sub];
       assign fire[sub*RULE_COLUMNS+c]       = group_fire[sub];
@@ -477,7 +475,7 @@ module thr_correlator
     for (int c = 0; c < RULE_COLUMNS; c++) begin
       list_wdata[c].valid = table_req_r.data[16*c];
       list_wdata[c].slot  = table_req_r.data[16*c+1+:2];
-      list_wdata[c].rule  = table_req_r.data[16*c+3+:COLUMN_RULE_W];
+      list_wdata[c].entry = table_req_r.data[16*c+3+:COLUMN_ENTRY_W];
     end
 
     rule_sub                = table_req_r.index[SUB_W-1:0];
@@ -485,6 +483,7 @@ module thr_correlator
     rule_wdata.valid        = table_req_r.data[0];
     rule_wdata.mask         = table_req_r.data[1+:RULE_SLOTS];
     rule_wdata.header_class = table_req_r.data[8+:CLASS_ID_W];
+    rule_wdata.rule_id      = table_req_r.data[16+:RULE_ID_W];
     for (int s = 0; s < RULE_SLOTS; s++) begin
       rule_wdata.windows[s].lo = table_req_r.data[32*(s+1)+:POS_W];
       rule_wdata.windows[s].hi = table_req_r.data[32*(s+1)+16+:POS_W];
@@ -500,14 +499,15 @@ module thr_correlator
     rule      = rule_rdata[rule_sub];
     if (is_list) begin
       for (int c = 0; c < RULE_COLUMNS; c++) begin
-        read_data[16*c]                  = word[c].valid;
-        read_data[16*c+1+:2]             = word[c].slot;
-        read_data[16*c+3+:COLUMN_RULE_W] = word[c].rule;
+        read_data[16*c]                   = word[c].valid;
+        read_data[16*c+1+:2]              = word[c].slot;
+        read_data[16*c+3+:COLUMN_ENTRY_W] = word[c].entry;
       end
     end else if (is_rule) begin
       read_data[0]             = rule.valid;
       read_data[1+:RULE_SLOTS] = rule.mask;
       read_data[8+:CLASS_ID_W] = rule.header_class;
+      read_data[16+:RULE_ID_W] = rule.rule_id;
       for (int s = 0; s < RULE_SLOTS; s++) begin
         read_data[32*(s+1)+:POS_W]    = rule.windows[s].lo;
         read_data[32*(s+1)+16+:POS_W] = rule.windows[s].hi;

@@ -13,12 +13,12 @@ package thr_correlator_pkg;
   localparam int LIST_BANK_W = $clog2(LIST_BANKS);
   localparam int LIST_ROWS = RULE_LIST_WORDS / LIST_BANKS;
   localparam int LIST_ROW_W = RULE_LIST_W - LIST_BANK_W;
-  localparam int COLUMN_RULE_W = RULE_ID_W - 2;
+  localparam int COLUMN_ENTRY_W = RULE_ID_W - 2;
 
-  // Scoreboard geometry, rule ID mod SUB_BANKS picks the bank, and column c of a
-  // rule-list word feeds the group of banks c, c + 4, and so on. A bank takes one update
-  // a cycle. The large build has 64, because with 32 the busiest bank of a one-byte short
-  // table often needs more than that.
+  // Scoreboard geometry, entry mod SUB_BANKS picks the bank, and column c of a rule-list
+  // word feeds the group of banks c, c + 4, and so on. A bank takes one update a cycle.
+  // The large build has 64, so that a placed one-byte short table loads no bank past
+  // about half of that.
   localparam int SUB_BANKS = SMALL_BUILD ? 32 : 64;
   localparam int SUB_W = $clog2(SUB_BANKS);
   localparam int GROUP_BANKS = SUB_BANKS / RULE_COLUMNS;
@@ -36,17 +36,18 @@ package thr_correlator_pkg;
   localparam int TALLY_W = BLOOM_EXPANDERS + 1;
   typedef logic [TALLY_W-1:0] tally_t;
 
-  // Rule-list column
+  // Rule-list column, naming an entry of the rule table
   typedef struct packed {
-    logic [COLUMN_RULE_W-1:0] rule;
-    logic [1:0]               slot;
-    logic                     valid;
+    logic [COLUMN_ENTRY_W-1:0] entry;
+    logic [1:0]                slot;
+    logic                      valid;
   } column_t;
 
   typedef column_t [RULE_COLUMNS-1:0] list_word_t;
 
-  // Rule-table entry
+  // Rule-table entry and the rule ID it reports
   typedef struct packed {
+    logic [RULE_ID_W-1:0]     rule_id;
     window_t [RULE_SLOTS-1:0] windows;
     logic [CLASS_ID_W-1:0]    header_class;
     logic [RULE_SLOTS-1:0]    mask;
@@ -103,11 +104,11 @@ package thr_correlator_pkg;
     logic [POS_W-1:0]      end_pos;
   } list_read_t;
 
-  // Scoreboard update for one (rule, slot) pair
+  // Scoreboard update for one (entry, slot) pair
   typedef struct packed {
     logic               bank;
     logic [GROUP_W-1:0] sub;
-    logic [LOCAL_W-1:0] local_rule;
+    logic [LOCAL_W-1:0] row;
     logic [1:0]         slot;
     logic [POS_W-1:0]   end_pos;
   } entry_t;

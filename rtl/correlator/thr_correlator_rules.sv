@@ -4,7 +4,6 @@ module thr_correlator_rules
   import thr_pkg::*;
   import thr_correlator_pkg::*;
 #(
-    parameter int COLUMN = 0,
     localparam int RULE_ADDR_W = LOCAL_W + 1
 ) (
     input logic i_clk,
@@ -345,6 +344,7 @@ module thr_correlator_rules
     logic                      s2_rule_valid_r;
     logic    [ RULE_SLOTS-1:0] s2_mask_r;
     logic    [ CLASS_ID_W-1:0] s2_class_r;
+    logic    [  RULE_ID_W-1:0] s2_rule_id_r;
     score_t                    score_rdata;
     score_t                    score_old;
     score_t                    score_new;
@@ -361,7 +361,7 @@ module thr_correlator_rules
 
     // Rule table of this bank, both generations
     assign read = i_rule_read ? i_rule_sub == GROUP_W'(sub) : go[sub];
-    assign rule_raddr = i_rule_read ? i_rule_addr : {selected[sub].bank, selected[sub].local_rule};
+    assign rule_raddr = i_rule_read ? i_rule_addr : {selected[sub].bank, selected[sub].row};
 
     thr_ram_1r1w #(
         .DEPTH(2 * LOCAL_RULES),
@@ -391,7 +391,7 @@ module thr_correlator_rules
       if (go[sub] || finish[sub]) begin
         s1_entry_r  <= go[sub];
         s1_marker_r <= finish[sub];
-        s1_local_r  <= selected[sub].local_rule;
+        s1_local_r  <= selected[sub].row;
         s1_slot_r   <= selected[sub].slot;
         s1_end_r    <= selected[sub].end_pos;
       end
@@ -419,6 +419,7 @@ module thr_correlator_rules
         s2_rule_valid_r <= rule_rdata.valid;
         s2_mask_r       <= rule_rdata.mask;
         s2_class_r      <= rule_rdata.header_class;
+        s2_rule_id_r    <= rule_rdata.rule_id;
       end
     end
 
@@ -475,7 +476,7 @@ module thr_correlator_rules
     assign out_push              = emit || (s2_valid_r && s2_marker_r);
     assign out_data.marker       = s2_valid_r && s2_marker_r;
     assign out_data.valid        = emit;
-    assign out_data.rule         = {s2_local_r, GROUP_W'(sub), 2'(COLUMN)};
+    assign out_data.rule         = s2_rule_id_r;
     assign out_data.header_class = s2_class_r;
 
     thr_fifo #(
@@ -499,10 +500,16 @@ module thr_correlator_rules
     // Verible does not converge on properties that span lines, so they stay unformatted.
     // verilog_format: off
 `ifndef SYNTHESIS
-    logic [LOCAL_RULES-1:0] reported_r;
-    int                     out_inside_r;
+    logic [LOCAL_RULES-1:0]   reported_r;
+    int                       out_inside_r;
+    logic [2*LOCAL_RULES-1:0] written_r;
+    logic [RULE_ID_W-1:0]     written_id_r[2*LOCAL_RULES];
+    logic                     s1_written_r;
+    logic [RULE_ID_W-1:0]     s1_written_id_r;
+    logic                     s2_written_r;
+    logic [RULE_ID_W-1:0]     s2_written_id_r;
 
-    // Track the rules reported in this packet apart from the scoreboard
+    // Track the table entries reported in this packet apart from the scoreboard
     always_ff @(posedge i_clk) begin
       if (!i_rst_n || (s2_valid_r && s2_marker_r)) begin
         reported_r <= '0;
@@ -521,12 +528,42 @@ module thr_correlator_rules
       end
     end
 
+    // Copy the rule IDs written to this bank since reset
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        written_r <= '0;
+      end else if (write_r && write_sub_r == GROUP_W'(sub)) begin
+        written_r[write_addr_r] <= 1'b1;
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (write_r && write_sub_r == GROUP_W'(sub)) begin
+        written_id_r[write_addr_r] <= write_data_r.rule_id;
+      end
+    end
+
+    // Carry the copy of each entry read along with its update. It is taken in the cycle of
+    // the read, so a write to that entry in the same cycle leaves the old ID, as the RAM does.
+    always_ff @(posedge i_clk) begin
+      if (go[sub]) begin
+        s1_written_r    <= written_r[rule_raddr];
+        s1_written_id_r <= written_id_r[rule_raddr];
+      end
+      if (s1_valid_r) begin
+        s2_written_r    <= s1_written_r;
+        s2_written_id_r <= s1_written_id_r;
+      end
+    end
+
     a_fire_once : assert property (@(posedge i_clk) disable iff (!i_rst_n)
         emit |-> !reported_r[s2_local_r]);
     a_out_no_loss : assert property (@(posedge i_clk) disable iff (!i_rst_n)
         out_inside_r == int'(s1_valid_r) + int'(s2_valid_r) + int'(out_count));
     a_out_never_full : assert property (@(posedge i_clk) disable iff (!i_rst_n)
         out_push |-> out_ready);
+    a_fire_stored_id : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        emit && s2_written_r |-> out_data.rule == s2_written_id_r);
 `endif
     // verilog_format: on
   end
