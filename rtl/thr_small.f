@@ -5,6 +5,7 @@ rtl/prim/thr_ram_1p.sv
 rtl/prim/thr_ram_1r1w.sv
 rtl/prim/thr_fifo.sv
 rtl/prim/thr_skid.sv
+rtl/prim/thr_past_valid.sv
 rtl/parser/thr_parser_extract.sv
 rtl/parser/thr_parser_realign.sv
 rtl/parser/thr_parser.sv

@@ -116,19 +116,16 @@ module thr_classifier_class
   // verilog_format: off
 `ifndef SYNTHESIS
   logic [HDR_CLASSES-1:0] entry_valid;
+  logic past_valid;
 
-  // Bit n is set when the n + 1 cycles before this one were out of reset. A
-  // property that looks back n + 1 cycles waits for it, because disable iff
-  // covers only the cycles in which reset is low.
-  logic [1:0] reset_history_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      reset_history_r <= '0;
-    end else begin
-      reset_history_r <= {reset_history_r[0], 1'b1};
-    end
-  end
+  // Hold the two-cycle look-backs off after reset
+  thr_past_valid #(
+      .CYCLES(2)
+  ) u_past_valid (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .o_past_valid(past_valid)
+  );
 
   // Collect the valid bits of the bank in use
   always_comb begin
@@ -138,7 +135,7 @@ module thr_classifier_class
   end
 
   a_class_needs_entry :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !reset_history_r[1])
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_valid)
     (class_vec_r & ~$past(entry_valid, 2)) == '0);
 
   a_access_alone :

@@ -564,18 +564,16 @@ module thr_control
   // kept out of the formatter.
   // verilog_format: off
 `ifndef SYNTHESIS
-  // Bit n is set when the n + 1 cycles before this one were out of reset. A
-  // property that looks back n + 1 cycles waits for it, because disable iff
-  // covers only the cycles in which reset is low.
-  logic [1:0] reset_history_r;
+  logic past_valid;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      reset_history_r <= '0;
-    end else begin
-      reset_history_r <= {reset_history_r[0], 1'b1};
-    end
-  end
+  // Hold the two-cycle look-backs off after reset
+  thr_past_valid #(
+      .CYCLES(2)
+  ) u_past_valid (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .o_past_valid(past_valid)
+  );
 
   a_aw_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -662,7 +660,7 @@ module thr_control
         o_inspect_en == $past(w_data_r[0], 2) && o_flow_en == $past(w_data_r[1], 2));
 
   a_ctrl_changes_after_response :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !reset_history_r[1])
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !past_valid)
     !$stable({o_inspect_en, o_flow_en}) |-> $past(write_start && aw_addr_r == ADDR_CTRL, 2));
 
   a_start_sees_old_ctrl :
