@@ -989,32 +989,41 @@ uint64_t read_counter(Bench& bench, int index) {
   return uint64_t(high) << 32 | low;
 }
 
-void test_counters(Bench& bench) {
-  bench.reset(5);
-  for (int index = 0; index < kCounterCount; ++index) {
-    bench.check(read_counter(bench, index) == 0, "counter " + std::to_string(index) + " not zero after reset");
-  }
-
-  // Random events of every kind
-  uint64_t want[kCounterCount] = {};
-  bench.start_packet();
-  bench.step();
-  for (int cycle = 0; cycle < 5000; ++cycle) {
+// Drive random events with packets starting beside them, then let the counters settle
+void count_random_events(Bench& bench, int cycles, int most_in_flight, uint64_t* want) {
+  for (int cycle = 0; cycle < cycles; ++cycle) {
     const CounterEvents events = random_events(bench);
-    if (bench.in_flight(0) < 100 && bench.random(0, 1)) bench.start_packet();
+    if (bench.in_flight(0) < most_in_flight && bench.random(0, 1)) bench.start_packet();
     drive_counters(bench, events);
     count_events(events, want);
     bench.step();
   }
   drive_counters(bench, CounterEvents{});
   bench.idle(5);
+}
+
+// Compare every counter with its expected count
+void check_counters(Bench& bench, const uint64_t* want, const std::string& where) {
   for (int index = 0; index < kCounterCount; ++index) {
     const uint64_t value = read_counter(bench, index);
-    char text[120];
-    std::snprintf(text, sizeof text, "counter %d reads %llu, expected %llu", index, (unsigned long long)value,
-                  (unsigned long long)want[index]);
+    char text[200];
+    std::snprintf(text, sizeof text, "%s, counter %d reads %llu, expected %llu", where.c_str(), index,
+                  (unsigned long long)value, (unsigned long long)want[index]);
     bench.check(value == want[index], text);
   }
+}
+
+void test_counters(Bench& bench) {
+  bench.reset(5);
+  const uint64_t zero[kCounterCount] = {};
+  check_counters(bench, zero, "after reset");
+
+  // Random events of every kind
+  uint64_t want[kCounterCount] = {};
+  bench.start_packet();
+  bench.step();
+  count_random_events(bench, 5000, 100, want);
+  check_counters(bench, want, "random events");
 
   // Carry into the high word, read while the counter moves. Every increment
   // is 8,191 rules, so a read that tore across the carry is not a multiple.
@@ -1239,30 +1248,13 @@ void check_after_reset(Bench& bench, Image& image, const std::string& where) {
     std::snprintf(name, sizeof name, "%s, register 0x%03x", where.c_str(), addr);
     bench.expect(bench.read(addr).data, 0, name);
   }
-  for (int index = 0; index < kCounterCount; ++index) {
-    const uint64_t value = read_counter(bench, index);
-    std::snprintf(name, sizeof name, "%s, counter %d reads %llu", where.c_str(), index,
-                  (unsigned long long)value);
-    bench.check(value == 0, name);
-  }
+  const uint64_t zero[kCounterCount] = {};
+  check_counters(bench, zero, where);
 
   // Count events of this generation's packets
   uint64_t want[kCounterCount] = {};
-  for (int cycle = 0; cycle < 40; ++cycle) {
-    const CounterEvents events = random_events(bench);
-    if (bench.in_flight(0) < 8 && bench.random(0, 1)) bench.start_packet();
-    drive_counters(bench, events);
-    count_events(events, want);
-    bench.step();
-  }
-  drive_counters(bench, CounterEvents{});
-  bench.idle(5);
-  for (int index = 0; index < kCounterCount; ++index) {
-    const uint64_t value = read_counter(bench, index);
-    std::snprintf(name, sizeof name, "%s, counter %d reads %llu, expected %llu", where.c_str(), index,
-                  (unsigned long long)value, (unsigned long long)want[index]);
-    bench.check(value == want[index], name);
-  }
+  count_random_events(bench, 40, 8, want);
+  check_counters(bench, want, where + ", events");
   bench.write(kErrStatus, 0xFFFFFFFF);
 
   // Write and read back an entry of the shadow bank
