@@ -5,8 +5,7 @@ module thr_flow_lookup_inv
   import thr_flow_pkg::*;
 #(
     parameter  int TAGS_USED = 2,
-    localparam int FLIGHT_W  = CREDIT_W + 1,
-    localparam int VICTIM_W  = CACHE_ID_W + FLOW_INDEX_W + 2
+    localparam int FLIGHT_W  = CREDIT_W + 1
 ) (
     input logic i_clk,
     input logic i_checking,
@@ -20,7 +19,7 @@ module thr_flow_lookup_inv
     input logic         [ FLOW_INDEX_W-1:0]                   i_second_index,
     input logic         [CACHE_ENTRIES-1:0]                   i_match,
     input logic         [      WB_TAGS-1:0]                   i_tag_match,
-    input logic         [     VICTIM_W-1:0]                   i_victim,
+    input victim_t                                            i_victim,
     input logic                                               i_alloc_last,
     input logic                                               i_pin_last,
     input logic         [   CACHE_ID_W-1:0]                   i_pin_last_entry,
@@ -40,29 +39,18 @@ module thr_flow_lookup_inv
     input logic         [ FLOW_INDEX_W-1:0]                   i_check_second_index
 );
 
-  // Victim register layout
-  typedef struct packed {
-    logic                    found;
-    logic [CACHE_ID_W-1:0]   entry;
-    logic                    dirty;
-    logic [FLOW_INDEX_W-1:0] index;
-  } victim_t;
-
-  victim_t                     victim;
-  logic                        victim_trusted;
-  logic                        victim_ok;
-  logic    [CACHE_ENTRIES-1:0] mirror_ok;
-  logic    [CACHE_ENTRIES-1:0] busy_ok;
-  logic    [CACHE_ENTRIES-1:0] waiter_ok;
-  logic                        unique_ok;
-  logic                        match_ok;
-  logic                        tag_match_ok;
-  logic    [    TAGS_USED-1:0] write_back_ok;
-  logic                        ring_ok;
-  logic                        flight_ok;
-  int                          pinned;
-
-  assign victim = victim_t'(i_victim);
+  logic                     victim_trusted;
+  logic                     victim_ok;
+  logic [CACHE_ENTRIES-1:0] mirror_ok;
+  logic [CACHE_ENTRIES-1:0] busy_ok;
+  logic [CACHE_ENTRIES-1:0] waiter_ok;
+  logic                     unique_ok;
+  logic                     match_ok;
+  logic                     tag_match_ok;
+  logic [    TAGS_USED-1:0] write_back_ok;
+  logic                     ring_ok;
+  logic                     flight_ok;
+  int                       pinned;
 
   // Compare entries with their copies
   always_comb begin
@@ -120,11 +108,12 @@ module thr_flow_lookup_inv
   end
 
   // Check the trusted victim
-  assign victim_trusted = victim.found && !i_alloc_last && !(i_pin_last && i_pin_last_entry == victim.entry);
-  assign victim_ok = !victim_trusted || (i_pins[victim.entry] == '0
-      && (i_state[victim.entry] == ENTRY_FREE || i_state[victim.entry] == ENTRY_VALID)
-      && victim.index == i_index[victim.entry]
-      && victim.dirty == (i_state[victim.entry] == ENTRY_VALID && i_dirty[victim.entry]));
+  assign victim_trusted = i_victim.found && !i_alloc_last
+      && !(i_pin_last && i_pin_last_entry == i_victim.entry);
+  assign victim_ok = !victim_trusted || (i_pins[i_victim.entry] == '0
+      && (i_state[i_victim.entry] == ENTRY_FREE || i_state[i_victim.entry] == ENTRY_VALID)
+      && i_victim.index == i_index[i_victim.entry]
+      && i_victim.dirty == (i_state[i_victim.entry] == ENTRY_VALID && i_dirty[i_victim.entry]));
 
   // A write-back in flight holds back every live entry of its index, and an
   // entry waits on exactly one write-back until it is woken

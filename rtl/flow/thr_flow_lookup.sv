@@ -49,13 +49,6 @@ module thr_flow_lookup
     output logic [CACHE_ENTRIES-1:0] o_entry_valid
 );
 
-  typedef struct packed {
-    logic                    found;
-    logic [CACHE_ID_W-1:0]   entry;
-    logic                    dirty;
-    logic [FLOW_INDEX_W-1:0] index;
-  } victim_t;
-
   entry_state_e [CACHE_ENTRIES-1:0] state_r;
   logic [CACHE_ENTRIES-1:0][FLOW_INDEX_W-1:0] index_r;
   logic [CACHE_ENTRIES-1:0][PIN_W-1:0] pins_r;

@@ -23,6 +23,14 @@ package thr_flow_pkg;
     ENTRY_VALID
   } entry_state_e;
 
+  // Next unpinned entry that lookup can evict
+  typedef struct packed {
+    logic                    found;
+    logic [CACHE_ID_W-1:0]   entry;
+    logic                    dirty;
+    logic [FLOW_INDEX_W-1:0] index;
+  } victim_t;
+
   // Flow key, split as the arrays hold it
   typedef struct packed {
     logic [127:0] src_addr;
