@@ -883,40 +883,66 @@ std::vector<uint8_t> longest_group(const thr::RuleSet& set, const thr::BuiltTabl
   return window;
 }
 
-// Chain of nine buckets: the builder's eight, then one more linked by hand
-bool extend_chain(thr::TableImage& image, const std::vector<uint8_t>& window, uint32_t extra_id,
-                  std::string& error) {
-  const int cls = 2;
+// Bucket chains of one class in an image, from its link and signature tables
+struct Chains {
+  std::vector<int> link;     // next bucket, or -1 at the end of a chain
+  std::vector<bool> target;  // some bucket links to this one
+  std::vector<bool> used;    // holds a valid entry
+  std::map<int, thr::TableEntry*> links;
+  std::map<int, thr::TableEntry*> sig;
+
+  // Buckets of the chain that starts at first
+  std::vector<int> walk(int first) const {
+    std::vector<int> chain{first};
+    while (link[chain.back()] >= 0) chain.push_back(link[chain.back()]);
+    return chain;
+  }
+
+  // Whether the chain from first has eight buckets and its head entry starts with window
+  bool longest_for(int first, const std::vector<uint8_t>& window) {
+    if (walk(first).size() != 8) return false;
+    const thr::TableEntry* head = sig[first * kBucketEntries];
+    for (int byte = 0; byte < 16; byte++)
+      if ((head->words[1 + byte / 4] >> 8 * (byte % 4) & 0xff) != window[byte]) return false;
+    return true;
+  }
+};
+
+Chains find_chains(thr::TableImage& image, int cls) {
   const int buckets = kBuild.buckets;
-  std::vector<int> link(buckets, -1);
-  std::vector<bool> used(buckets, false), target(buckets, false);
-  std::map<int, thr::TableEntry*> sig, links;
+  Chains chains;
+  chains.link.assign(buckets, -1);
+  chains.target.assign(buckets, false);
+  chains.used.assign(buckets, false);
   for (thr::TableEntry& entry : image) {
     if (entry.table == thr::kTableLinkBase + cls) {
-      links[entry.index] = &entry;
+      chains.links[entry.index] = &entry;
       if (entry.words[0] >> 31) {
-        link[entry.index] = entry.words[0] & (buckets - 1);
-        target[link[entry.index]] = true;
+        chains.link[entry.index] = entry.words[0] & (buckets - 1);
+        chains.target[chains.link[entry.index]] = true;
       }
     }
     if (entry.table == thr::kTableSigBase + cls) {
-      sig[entry.index] = &entry;
-      if (entry.words[0] & 1) used[entry.index / kBucketEntries] = true;
+      chains.sig[entry.index] = &entry;
+      if (entry.words[0] & 1) chains.used[entry.index / kBucketEntries] = true;
     }
   }
+  return chains;
+}
+
+// Chain of nine buckets: the builder's eight, then one more linked by hand
+bool extend_chain(thr::TableImage& image, const std::vector<uint8_t>& window, uint32_t extra_id,
+                  std::string& error) {
+  const int buckets = kBuild.buckets;
+  Chains chains = find_chains(image, 2);
   for (int first = 0; first < buckets; first++) {
-    if (link[first] < 0 || target[first]) continue;
-    std::vector<int> chain{first};
-    while (link[chain.back()] >= 0) chain.push_back(link[chain.back()]);
-    const thr::TableEntry* head = sig[first * kBucketEntries];
-    bool ours = true;
-    for (int byte = 0; byte < 16; byte++)
-      if ((head->words[1 + byte / 4] >> 8 * (byte % 4) & 0xff) != window[byte]) ours = false;
-    if (!ours || chain.size() != 8) continue;
+    if (chains.link[first] < 0 || chains.target[first]) continue;
+    if (!chains.longest_for(first, window)) continue;
+    const int last = chains.walk(first).back();
     for (int spare = 0; spare < buckets; spare++) {
-      if (used[spare] || link[spare] >= 0 || target[spare]) continue;
-      links[chain.back()]->words[0] = (uint32_t)spare | 1u << 31;
-      thr::TableEntry* entry = sig[spare * kBucketEntries];
+      if (chains.used[spare] || chains.link[spare] >= 0 || chains.target[spare]) continue;
+      chains.links[last]->words[0] = (uint32_t)spare | 1u << 31;
+      thr::TableEntry* entry = chains.sig[spare * kBucketEntries];
       entry->words.fill(0);
       entry->words[0] = 1 | 20u << 1 | extra_id << 16;
       for (int byte = 0; byte < 20; byte++)
@@ -931,26 +957,13 @@ bool extend_chain(thr::TableImage& image, const std::vector<uint8_t>& window, ui
 // Empty one bucket in the middle of an eight-bucket chain, so the walk stops there
 bool break_chain(thr::TableImage& image, const std::vector<uint8_t>& window, int step,
                  std::set<uint32_t>& removed, std::string& error) {
-  const int cls = 2;
   const int buckets = kBuild.buckets;
-  std::vector<int> link(buckets, -1);
-  std::vector<bool> target(buckets, false);
-  std::map<int, thr::TableEntry*> sig;
-  for (thr::TableEntry& entry : image) {
-    if (entry.table == thr::kTableLinkBase + cls && entry.words[0] >> 31) {
-      link[entry.index] = entry.words[0] & (buckets - 1);
-      target[link[entry.index]] = true;
-    }
-    if (entry.table == thr::kTableSigBase + cls) sig[entry.index] = &entry;
-  }
+  Chains chains = find_chains(image, 2);
+  std::map<int, thr::TableEntry*>& sig = chains.sig;
   for (int first = 0; first < buckets; first++) {
-    if (link[first] < 0 || target[first]) continue;
-    std::vector<int> chain{first};
-    while (link[chain.back()] >= 0) chain.push_back(link[chain.back()]);
-    bool ours = chain.size() == 8;
-    for (int byte = 0; byte < 16 && ours; byte++)
-      if ((sig[first * kBucketEntries]->words[1 + byte / 4] >> 8 * (byte % 4) & 0xff) != window[byte]) ours = false;
-    if (!ours) continue;
+    if (chains.link[first] < 0 || chains.target[first]) continue;
+    if (!chains.longest_for(first, window)) continue;
+    const std::vector<int> chain = chains.walk(first);
     for (size_t index = step; index < chain.size(); index++)
       for (int slot = 0; slot < kBucketEntries; slot++)
         if (sig[chain[index] * kBucketEntries + slot]->words[0] & 1)
@@ -982,16 +995,8 @@ bool hide_chain_heads(thr::TableImage& image, std::set<uint32_t>& removed, std::
   int serial = 0;
   for (int cls = 0; cls < 3; cls++) {
     const int kept = cls == 0 ? 7 : cls == 1 ? 15 : 64;
-    std::vector<int> link(buckets, -1);
-    std::vector<bool> target(buckets, false);
-    std::map<int, thr::TableEntry*> sig;
-    for (thr::TableEntry& entry : image) {
-      if (entry.table == thr::kTableLinkBase + cls && entry.words[0] >> 31) {
-        link[entry.index] = entry.words[0] & (buckets - 1);
-        target[link[entry.index]] = true;
-      }
-      if (entry.table == thr::kTableSigBase + cls) sig[entry.index] = &entry;
-    }
+    Chains chains = find_chains(image, cls);
+    std::map<int, thr::TableEntry*>& sig = chains.sig;
     auto byte_of = [](const thr::TableWords& words, int byte) {
       return uint8_t(words[1 + byte / 4] >> 8 * (byte % 4));
     };
@@ -1002,7 +1007,7 @@ bool hide_chain_heads(thr::TableImage& image, std::set<uint32_t>& removed, std::
     };
     std::vector<int> firsts;
     for (int bucket = 0; bucket < buckets; bucket++)
-      if (link[bucket] >= 0 && !target[bucket]) firsts.push_back(bucket);
+      if (chains.link[bucket] >= 0 && !chains.target[bucket]) firsts.push_back(bucket);
     std::stable_partition(firsts.begin(), firsts.end(), zero_tail);
     if (firsts.size() > 3) firsts.resize(3);
     if (firsts.empty()) {
