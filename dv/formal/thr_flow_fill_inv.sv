@@ -6,8 +6,8 @@ module thr_flow_fill_inv
 #(
     parameter  int R_DEPTH   = 4,
     parameter  int Q_DEPTH   = 4,
-    localparam int R_WIDTH   = CTX_ID_W + CTX_DATA_W + 2,
-    localparam int Q_WIDTH   = CACHE_ID_W + FLOW_INDEX_W,
+    localparam int R_WIDTH   = $bits(r_beat_t),
+    localparam int Q_WIDTH   = $bits(read_req_t),
     localparam int R_PTR_W   = $clog2(R_DEPTH),
     localparam int Q_PTR_W   = $clog2(Q_DEPTH),
     localparam int R_COUNT_W = $clog2(R_DEPTH + 1),
@@ -42,19 +42,6 @@ module thr_flow_fill_inv
     input logic [  CACHE_ID_W-1:0]                 i_request_entry,
     input logic [FLOW_INDEX_W-1:0]                 i_request_index
 );
-
-  // Beat buffer entry
-  typedef struct packed {
-    logic [CTX_ID_W-1:0]   id;
-    logic [CTX_DATA_W-1:0] data;
-    logic                  error;
-    logic                  last;
-  } r_beat_t;
-
-  typedef struct packed {
-    logic [CACHE_ID_W-1:0]   entry;
-    logic [FLOW_INDEX_W-1:0] index;
-  } read_req_t;
 
   logic [READ_SLOTS-1:0][R_COUNT_W-1:0] queued;
   logic                                 beats_ok;

@@ -42,18 +42,6 @@ module thr_flow_fill
   localparam int R_FIFO_DEPTH = 4;
   localparam int REQUEST_DEPTH = 4;
 
-  typedef struct packed {
-    logic [CACHE_ID_W-1:0]   entry;
-    logic [FLOW_INDEX_W-1:0] index;
-  } read_req_t;
-
-  typedef struct packed {
-    logic [CTX_ID_W-1:0]   id;
-    logic [CTX_DATA_W-1:0] data;
-    logic                  error;
-    logic                  last;
-  } r_beat_t;
-
   logic queue_valid;
   logic [$clog2(REQUEST_DEPTH+1)-1:0] queue_count;
   logic [$clog2(R_FIFO_DEPTH+1)-1:0] r_count;

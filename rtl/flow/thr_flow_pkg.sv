@@ -105,6 +105,20 @@ package thr_flow_pkg;
     seq_state_t            seq;
   } ctx_write_t;
 
+  // Context read queued by fill
+  typedef struct packed {
+    logic [CACHE_ID_W-1:0]   entry;
+    logic [FLOW_INDEX_W-1:0] index;
+  } read_req_t;
+
+  // Context read beat buffered by fill
+  typedef struct packed {
+    logic [CTX_ID_W-1:0]   id;
+    logic [CTX_DATA_W-1:0] data;
+    logic                  error;
+    logic                  last;
+  } r_beat_t;
+
   // Context image of a write-back
   typedef struct packed {
     logic [FLOW_INDEX_W-1:0] index;
