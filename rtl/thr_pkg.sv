@@ -165,7 +165,16 @@ package thr_pkg;
     TABLE_RULE       = 8'h42
   } table_id_e;
 
+  // Bloom class windows and their rows in the H3 seeds of a hash
   localparam int H3_ROWS_PER_HASH = 8 * (4 + 8 + 16);
+
+  function automatic int window_bytes(int bloom_class);
+    return 4 << bloom_class;
+  endfunction
+
+  function automatic int seed_base(int bloom_class);
+    return (bloom_class == 0) ? 0 : ((bloom_class == 1) ? 32 : 96);
+  endfunction
 
   // Table sizes by identifier, zero for an unknown table
   function automatic int unsigned table_depth(logic [TABLE_ID_W-1:0] id);

@@ -51,14 +51,6 @@ package thr_matcher_pkg;
   localparam int SHORT_COPY_ENTRIES = (SHORT_ENTRIES < 16) ? SHORT_ENTRIES : 16;
 
   // Per-class constants
-  function automatic int window_bytes(int bloom_class);
-    return 4 << bloom_class;
-  endfunction
-
-  function automatic int seed_base(int bloom_class);
-    return (bloom_class == 0) ? 0 : ((bloom_class == 1) ? 32 : 96);
-  endfunction
-
   function automatic int vec_base(int bloom_class);
     return (bloom_class == 0) ? 0 : ((bloom_class == 1) ? 3 : 10);
   endfunction

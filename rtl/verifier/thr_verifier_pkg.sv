@@ -34,14 +34,6 @@ package thr_verifier_pkg;
   localparam int RESULT_COUNT_W = $clog2(RESULT_DEPTH + 1);
 
   // Per-class constants
-  function automatic int window_bytes(int bloom_class);
-    return 4 << bloom_class;
-  endfunction
-
-  function automatic int seed_base(int bloom_class);
-    return (bloom_class == 0) ? 0 : ((bloom_class == 1) ? 32 : 96);
-  endfunction
-
   function automatic int group_base(int bloom_class);
     return (bloom_class == 0) ? 0 : ((bloom_class == 1) ? 1 : 3);
   endfunction
