@@ -4,7 +4,6 @@ module thr_correlator_rules_block
   import thr_pkg::*;
   import thr_correlator_pkg::*;
 #(
-    parameter int COLUMN = 0,
     localparam int RULE_ADDR_W = LOCAL_W + 1
 ) (
     input logic i_clk,
@@ -47,9 +46,7 @@ module thr_correlator_rules_block
     rule_addr_r <= i_rule_addr;
   end
 
-  thr_correlator_rules #(
-      .COLUMN(COLUMN)
-  ) u_rules (
+  thr_correlator_rules u_rules (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_push      (i_push),
