@@ -43,11 +43,15 @@ export GDS_ALLOW_EMPTY = fake.*
 # and the flow places one tie cell beside each such pin, so its macros need wider
 # channels than the default to leave rows for those cells, and a larger core to hold
 # the macros with their halos. The verifier signature store packs 85 macros, and at the
-# default halo its global route overflowed in the channels between them.
+# default halo its global route overflowed in the channels between them. In the small
+# correlator rule group, with 24 macros at the default halo and 40%, clock tree
+# synthesis found no site for a leaf buffer among the macros.
 THR_HALO_egress = 4 4
 THR_UTILIZATION_egress = 30
 THR_HALO_verifier_store = 4 4
 THR_UTILIZATION_verifier_store = 30
+THR_HALO_correlator_rules_block = 4 4
+THR_UTILIZATION_correlator_rules_block = 30
 export MACRO_PLACE_HALO = $(or $(THR_HALO_$(THR_UNIT)),2 2)
 
 # Floorplan
