@@ -31,6 +31,7 @@ constexpr int kStringIdW = 10;
 constexpr int kListPointerW = 11;
 constexpr int kShortEvents = 4;
 constexpr uint32_t kScoreboardBanks = 32;
+constexpr int kBankShortPairs = 26;
 #else
 const thr::Build kBuild = thr::Build::large();
 const char* const kBuildName = "large";
@@ -38,6 +39,7 @@ constexpr int kStringIdW = 12;
 constexpr int kListPointerW = 13;
 constexpr int kShortEvents = 8;
 constexpr uint32_t kScoreboardBanks = 64;
+constexpr int kBankShortPairs = 13;
 #endif
 
 // Event layout of thr_pkg: list pointer and count, end position and string ID from bit 0,
@@ -170,6 +172,7 @@ class Bench {
   void tick();
   bool load(const thr::RuleSet& set, int bank, int wrap_string = -1);
   bool readback(int bank, int samples);
+  bool readback_entry(int bank, uint8_t table, uint32_t index, thr::TableWords* got = nullptr);
   void refuse_string_table(int bank);
   void send(const std::vector<uint8_t>& payload, bool tcp, uint32_t seq, uint16_t port,
             uint8_t tcp_flags = 0x10);
@@ -220,6 +223,8 @@ class Bench {
   uint64_t foreign_sent = 0;
   uint64_t wrapped_lists = 0;
   std::vector<Walk> walks;
+  // Rule-table entry of each rule of the set loaded last
+  std::vector<uint32_t> entries;
   void assertions(bool on) {
     assertions_wanted_ = on;
     context_->assertOn(on);
@@ -461,6 +466,7 @@ bool Bench::load(const thr::RuleSet& set, int bank, int wrap_string) {
     check(false, "table build: " + built.error);
     return false;
   }
+  entries = built.rule_entries;
   const uint32_t words = uint32_t(kBuild.rule_list_words);
   const uint32_t pointer_mask = words - 1;
   auto is_signature = [](const thr::TableEntry& entry) {
@@ -580,7 +586,7 @@ void Bench::swap_to(int bank) {
   if (int(model_.gen_number() & 1) != bank) model_.swap();
 }
 
-// Read entries back and compare them with what was written
+// Read random entries back and compare them with what was written
 bool Bench::readback(int bank, int samples) {
   const uint8_t tables[2] = {thr::kTableRuleList, thr::kTableRule};
   const uint32_t sizes[2] = {uint32_t(kBuild.rule_list_words), uint32_t(kBuild.rules)};
@@ -588,28 +594,34 @@ bool Bench::readback(int bank, int samples) {
   for (int n = 0; n < samples; ++n) {
     int which = n % 2;
     uint32_t index = std::uniform_int_distribution<uint32_t>(0, sizes[which] - 1)(rng_);
-    clear_all(top_->i_table_req, 2 + 8 + 16 + 32 * thr::kTableWords);
-    put_bits(top_->i_table_req, 32 * thr::kTableWords, 16, index);
-    put_bits(top_->i_table_req, 32 * thr::kTableWords + 16, 8, tables[which]);
-    put_bits(top_->i_table_req, 32 * thr::kTableWords + 24, 1, bank);
-    top_->i_table_req_valid = 1;
-    tick();
-    top_->i_table_req_valid = 0;
-    int wait = 0;
-    while (!top_->o_table_ack && wait < kMaxAckLatency) {
-      tick();
-      wait++;
-    }
-    thr::TableWords want = model_.bank(bank).read(tables[which], index);
-    bool same = top_->o_table_ack;
-    for (int word = 0; word < thr::kTableWords; ++word)
-      same = same && get_bits(top_->o_table_rdata, 32 * word, 32) == want[word];
-    ok = ok && same;
-    check(same, "read back table " + std::to_string(tables[which]) + " entry " +
-                    std::to_string(index));
-    tick();
+    ok = readback_entry(bank, tables[which], index) && ok;
   }
   return ok;
+}
+
+bool Bench::readback_entry(int bank, uint8_t table, uint32_t index, thr::TableWords* got) {
+  clear_all(top_->i_table_req, 2 + 8 + 16 + 32 * thr::kTableWords);
+  put_bits(top_->i_table_req, 32 * thr::kTableWords, 16, index);
+  put_bits(top_->i_table_req, 32 * thr::kTableWords + 16, 8, table);
+  put_bits(top_->i_table_req, 32 * thr::kTableWords + 24, 1, bank);
+  top_->i_table_req_valid = 1;
+  tick();
+  top_->i_table_req_valid = 0;
+  int wait = 0;
+  while (!top_->o_table_ack && wait < kMaxAckLatency) {
+    tick();
+    wait++;
+  }
+  thr::TableWords want = model_.bank(bank).read(table, index);
+  bool same = top_->o_table_ack;
+  for (int word = 0; word < thr::kTableWords; ++word) {
+    const uint32_t value = uint32_t(get_bits(top_->o_table_rdata, 32 * word, 32));
+    same = same && value == want[word];
+    if (got) (*got)[word] = value;
+  }
+  check(same, "read back table " + std::to_string(table) + " entry " + std::to_string(index));
+  tick();
+  return same;
 }
 
 std::vector<uint8_t> Bench::make_frame(const std::vector<uint8_t>& payload, bool tcp,
@@ -1027,6 +1039,29 @@ thr::RuleSet every_offset_set() {
   return set;
 }
 
+// Rules in entries the test chooses: IDs that descend while their entries ascend, the last
+// ID in entry 0, one ID in entries of two banks and twice in one bank, and two entries that
+// hold each other's numbers as IDs
+thr::RuleSet placement_set() {
+  thr::RuleSet set = base_set();
+  const uint32_t kAny = 16383;
+  const uint32_t last = uint32_t(kBuild.rules - 1);
+  set.strings = {{text("alpha"), 0, kAny}, {text("twice"), 0, kAny}, {text("swap"), 0, kAny}};
+  auto rule = [&](uint32_t id, uint32_t string, uint32_t entry) {
+    thr::RuleSpec spec{id, 0, {{string, 0, kAny}}};
+    spec.entry = int32_t(entry);
+    set.rules.push_back(spec);
+  };
+  for (uint32_t k = 0; k < 8; ++k) rule(last - k, 0, k);
+  rule(9, 1, 20);
+  rule(9, 1, 21);
+  rule(9, 1, 20 + kScoreboardBanks);
+  rule(3, 1, 22);
+  rule(20, 2, 9);
+  rule(9, 2, 20 + 2 * kScoreboardBanks);
+  return set;
+}
+
 // Every rule names one or two of sixteen one-byte strings
 thr::RuleSet all_fire_set() {
   thr::RuleSet set = base_set();
@@ -1054,12 +1089,14 @@ thr::RuleSet one_byte_set(std::mt19937_64& rng) {
   return set;
 }
 
-// Two strings a rule, and each string's rules all in one column, so each pair fills a word
+// Two strings a rule, and each string's rules all in one column, so each pair fills a word.
+// Every rule keeps the entry of its own number.
 thr::RuleSet worst_spread_set(std::mt19937_64& rng) {
   thr::RuleSet set = thr::full_rule_set(kBuild, rng);
   const uint32_t strings = uint32_t(set.strings.size());
   for (auto& rule : set.rules) {
     uint32_t column = rule.rule_id % 4;
+    rule.entry = int32_t(rule.rule_id);
     rule.slots.clear();
     std::set<uint32_t> chosen;
     while (chosen.size() < 2) {
@@ -1131,6 +1168,34 @@ int crowded_pairs(const thr::RuleSet& set, uint32_t modulus) {
     for (const auto& slot : rule.slots)
       pairs[rule.rule_id % modulus] += set.strings[slot.string_index].bytes.size() == 1;
   return *std::max_element(pairs.begin(), pairs.end());
+}
+
+// Most (rule, slot) pairs naming one-byte strings in one scoreboard bank, as placed
+int bank_pairs(const thr::RuleSet& set, const std::vector<uint32_t>& entries) {
+  std::vector<int> pairs(kScoreboardBanks, 0);
+  for (size_t r = 0; r < set.rules.size() && r < entries.size(); ++r)
+    for (const auto& slot : set.rules[r].slots)
+      pairs[entries[r] % kScoreboardBanks] += set.strings[slot.string_index].bytes.size() == 1;
+  return *std::max_element(pairs.begin(), pairs.end());
+}
+
+// A line-rate table on random rule IDs whose first rules naming one-byte strings are forced
+// into one scoreboard bank until it holds exactly kBankShortPairs such pairs. The builder
+// places the other rules.
+thr::RuleSet bank_limit_set(std::mt19937_64& rng) {
+  thr::RuleSet set = line_rate_set(rng, 0);
+  const uint32_t bank = std::uniform_int_distribution<uint32_t>(0, kScoreboardBanks - 1)(rng);
+  int loaded = 0;
+  uint32_t row = 0;
+  for (auto& rule : set.rules) {
+    int pairs = 0;
+    for (const auto& slot : rule.slots) pairs += set.strings[slot.string_index].bytes.size() == 1;
+    if (pairs == 0 || loaded + pairs > kBankShortPairs) continue;
+    rule.entry = int32_t(bank + kScoreboardBanks * row++);
+    loaded += pairs;
+    if (loaded == kBankShortPairs) break;
+  }
+  return set;
 }
 
 // One-byte short strings, each first in two rules on random IDs, most of which name one or
@@ -1238,11 +1303,10 @@ const std::vector<std::pair<size_t, int>> kFrames = {
     {64, 150}, {128, 150}, {192, 150}, {256, 150}, {512, 150}, {1514, 60}, {9000, 10}};
 
 // Random one-byte short tables with the list lengths of full tables, then the two worst
-// cases of rule IDs that share a residue. The Performance section of the interface
-// specification sets the line-rate target only while no scoreboard bank (rule ID mod
-// kScoreboardBanks) holds more than kBankShortPairs pairs that name one-byte strings, so
-// the figures of a table beyond that are reported and not checked.
-constexpr int kBankShortPairs = 13;
+// cases of rule IDs that share a residue, which the builder places like any other. The
+// Performance section of the interface specification sets the line-rate target only while
+// no scoreboard bank (entry mod kScoreboardBanks) holds more than kBankShortPairs pairs that
+// name one-byte strings, so the figures of a table beyond that are reported and not checked.
 
 // Line-rate misses listed as known issues, one a line: build, table, frame bytes and the
 // reason, separated by tabs. A listed figure that is met fails, like an unlisted miss.
@@ -1290,7 +1354,8 @@ void line_rate_sweep(Bench& bench, uint64_t seed, int tables, const std::string&
     Row row;
     row.name = modulus == 0 ? "random " + std::to_string(table + 1)
                             : "crowded mod " + std::to_string(modulus);
-    row.bank_pairs = crowded_pairs(set, kScoreboardBanks);
+    if (!bench.load(set, 0)) continue;
+    row.bank_pairs = bank_pairs(set, bench.entries);
     size_t pairs = 0, short_pairs = 0;
     for (const auto& rule : set.rules) {
       pairs += rule.slots.size();
@@ -1298,13 +1363,13 @@ void line_rate_sweep(Bench& bench, uint64_t seed, int tables, const std::string&
         short_pairs += set.strings[slot.string_index].bytes.size() == 1;
     }
     std::printf("line-rate table %s: %zu rules, %zu pairs, %zu on one-byte strings, of which "
-                "at most %d on one ID residue mod 32, %d mod 64 and %d in one scoreboard bank\n",
+                "at most %d on one ID residue mod 32, %d mod 64 and %d in one scoreboard bank "
+                "as placed\n",
                 row.name.c_str(), set.rules.size(), pairs, short_pairs,
                 crowded_pairs(set, 32), crowded_pairs(set, 64), row.bank_pairs);
     if (modulus != 0)
       bench.check(crowded_pairs(set, modulus) == kCrowdedPairs,
                   row.name + ": one-byte pairs on the crowded residue");
-    if (!bench.load(set, 0)) continue;
     bench.swap_to(0);
     for (const auto& [frame, packets] : kFrames) {
       Figure figure = measure(bench, "line-rate table " + row.name, frame, packets);
@@ -1386,6 +1451,32 @@ void line_rate_sweep(Bench& bench, uint64_t seed, int tables, const std::string&
                                std::to_string(miss.frame) + " bytes was not measured");
   std::printf("  known misses within the bank limit: %d of %zu listed for this build\n",
               known_missed, known.size());
+}
+
+// One bank at the limit, at the frame lengths where a one-byte pair costs a bank the most.
+// The same frames with every transfer full give the correlator's own capacity, reported only.
+void bank_limit_run(Bench& bench, uint64_t seed) {
+  const std::vector<size_t> frames = {160, 176, 192, 208};
+  std::mt19937_64 rng(seed * 41 + 17);
+  const thr::RuleSet set = bank_limit_set(rng);
+  if (!bench.load(set, 0)) return;
+  const int pairs = bank_pairs(set, bench.entries);
+  std::printf("  %d one-byte pairs in the busiest scoreboard bank\n", pairs);
+  bench.check(pairs == kBankShortPairs, "bank limit: one-byte pairs in the loaded bank");
+  bench.swap_to(0);
+  std::vector<Figure> figures;
+  for (size_t frame : frames) {
+    figures.push_back(measure(bench, "bank limit", frame, 150));
+    bench.check(rate_of(figures.back()) != Rate::kMissed,
+                figures.back().name + ": below one beat a cycle and behind the short stream");
+  }
+  bench.full_transfers = true;
+  for (size_t frame : frames) figures.push_back(measure(bench, "bank limit, full transfers", frame, 150));
+  bench.full_transfers = false;
+  for (const Figure& figure : figures)
+    std::printf("  %-45s %.3f beats per cycle, %.2f cycles per short transfer, %s\n",
+                figure.name.c_str(), figure.beats_per_packet / figure.cycles_per_packet,
+                figure.cycles_per_packet / figure.transfers_per_packet, rate_name(rate_of(figure)));
 }
 
 // Drain after a reset and report the outcome, which the FAIL lines may no longer show
@@ -1734,6 +1825,31 @@ int main(int argc, char** argv) {
   bench.send(text("A"), false, 0, 1);
   bench.drain("every rule");
 
+  // Rules the test places, each entry reading back its ID
+  std::printf("rules in chosen entries\n");
+  {
+    const thr::RuleSet set = placement_set();
+    if (!bench.load(set, 0)) return 1;
+    for (const auto& rule : set.rules) {
+      thr::TableWords got{};
+      bench.readback_entry(0, thr::kTableRule, uint32_t(rule.entry), &got);
+      bench.check((got[0] >> 16 & 0xFFF) == rule.rule_id,
+                  "rule ID read back from entry " + std::to_string(rule.entry));
+    }
+    bench.swap_to(0);
+    bench.send(text("alpha"), false, 0, 1);
+    bench.send(text("twice"), false, 0, 1);
+    bench.send(text("swap"), false, 0, 1);
+    bench.send(join({text("swap"), filler(5), text("twice")}), false, 0, 1);
+    bench.send(join({text("twice alpha"), filler(9), text("swap")}), false, 0, 1);
+    for (int n = 0; n < 20; ++n) {
+      const char* pieces[3] = {"alpha", "twice", "swap"};
+      bench.send(join({filler(n), text(pieces[n % 3]), filler(n % 5), text(pieces[(n / 3) % 3])}),
+                 false, 0, 1);
+    }
+    bench.drain("chosen entries");
+  }
+
   // Short table of one-byte strings
   std::printf("one-byte short table\n");
   std::mt19937_64 one_rng(seed * 11 + 3);
@@ -1759,9 +1875,11 @@ int main(int argc, char** argv) {
     bench.drain("worst spread");
   }
 
-  // One-byte short tables with rule IDs anywhere
-  std::printf("line rate, one-byte short tables on random rule IDs\n");
+  // One-byte short tables with rule IDs anywhere, placed by the builder
+  std::printf("line rate, one-byte short tables on random rule IDs, placed\n");
   line_rate_sweep(bench, seed, rate_tables, known_misses);
+  std::printf("line rate, one scoreboard bank at %d one-byte pairs\n", kBankShortPairs);
+  bank_limit_run(bench, seed);
 
   // One-cycle resets with the walker busy
   std::printf("one-cycle reset in flight\n");
