@@ -439,21 +439,26 @@ packet and is not reported again.
 Rules
 ^^^^^
 
-A rule has up to four slots and one header class. Its rule-table entry gives the valid
-bit, the slot mask, the class and a window [``LO``, ``HI``] of end positions for each
-slot. The rule list of string *s* (pointer and count in its signature or short entry) holds the
-(rule, slot) pairs that name *s*. Slot *k* of rule *r* is satisfied when some string
-whose list holds (*r*, *k*) has an event at a position *e* with ``LO`` <= e <= ``HI`` of
-the slot. Rule *r* fires when it is valid, its slot mask is not empty, every slot of
-its mask is satisfied and its class bit is set in the packet's class vector. A rule fires at most once per packet.
+A rule has up to four slots and one header class. The rule compiler can place each rule
+in any entry of the rule table. The entry gives the valid bit, the slot mask, the class,
+a window [``LO``, ``HI``] of end positions for each slot and the rule ID. The rule list
+of string *s* (pointer and count in its signature or short entry) holds the (entry,
+slot) pairs that name *s*. Slot *k* of entry *n* is satisfied when some string whose
+list holds (*n*, *k*) has an event at a position *e* with ``LO`` <= e <= ``HI`` of the
+slot. Entry *n* fires when it is valid, its slot mask is not empty, every slot of its
+mask is satisfied and its class bit is set in the packet's class vector. An entry fires
+at most once per packet, and each fired entry is one fired rule, reported with the rule
+ID it holds.
 
 The rule compiler gives every slot that names a string the string's lower bound as its
 ``LO`` and gives the string the highest ``HI`` of those slots. Content used at two
-offsets is loaded as two strings. These are conventions of the compiler, not checks of
-the block, and the rule above defines the result for any table.
+offsets is loaded as two strings, and every valid entry holds a rule ID of its own.
+These are conventions of the compiler, not checks of the block, and the rule above
+defines the result for any table. If two fired entries hold the same rule ID, the ID is
+reported and counted once for each of them and can take two of the three lowest places.
 
-The verdict holds the number of fired rules, the three lowest IDs and the overflow bit.
-The match stream holds one record for each fired rule.
+The verdict holds the number of fired rules, the three lowest of their IDs and the
+overflow bit. The match stream holds one record for each fired rule.
 
 Flow tracking
 -------------
@@ -700,7 +705,7 @@ indirect table access. Packets use the bank of their generation. Each table entr
 one to 19 data words (``TABLE_DATA0`` to ``TABLE_DATA18``, W0 to W18 below). Bits
 not named in a format must be written as zero and read back as zero. Fields that name
 an entry of another table (the address and range indexes of a class, the class of a
-rule, the rule-list pointer and the rule field of a rule-list column) are stored with the
+rule, the rule-list pointer and the entry field of a rule-list column) are stored with the
 width of the table they name, and higher bits are dropped. The string ID of a signature
 entry is stored with the string ID width of the Builds table (12 or 10 bits), and the
 rule-list word count keeps all 13 bits.
@@ -887,17 +892,17 @@ Correlator tables
      - [15:0] column 2, [31:16] column 3
    * - Rule table
      - W0
-     - [0] valid, [4:1] slot mask, [15:8] class
+     - [0] valid, [4:1] slot mask, [15:8] class, [27:16] rule ID (small build [25:16])
    * - Rule table
      - W1 to W4
      - Window of slot 0 to 3, [13:0] ``LO``, [29:16] ``HI``
 
-A rule-list column holds [0] valid, [2:1] slot and [13:3] the rule ID shifted right by
-two. The rule ID of column *i* is (field x 4) + i, so a word names at most one rule of
-each residue mod 4. Word *i* of the list of a string is the rule-list word at
-(``pointer`` + *i*) mod 8,192 (2,048), for *i* from 0 to ``count`` - 1, so a list can
-wrap past the last word, and a count of 0 is an empty list. An upper bound or window end
-of 16,383 places no limit.
+A rule-list column holds [0] valid, [2:1] slot and [12:3] (small build [10:3]) the entry
+number shifted right by two. Column *i* names entry (field x 4) + i, so a word names at
+most one entry of each residue mod 4. Word *i* of the list of a string is the rule-list
+word at (``pointer`` + *i*) mod 8,192 (2,048), for *i* from 0 to ``count`` - 1, so a
+list can wrap past the last word, and a count of 0 is an empty list. An upper bound or
+window end of 16,383 places no limit.
 
 Registers
 ---------
@@ -1306,19 +1311,33 @@ given in the README.
      - 1.82, 32
 
 The throughput targets assume the rule lists of full tables, in which a string is named
-by 3.27 (rule, slot) pairs on average, and fewer than one fired rule per cycle, because
+by 3.27 (entry, slot) pairs on average, and fewer than one fired rule per cycle, because
 the match stream carries one record per cycle. A table that names one-byte strings in
 far more rules than that, or traffic that fires more rules, can run below one beat
 every cycle. The verdicts and match records stay exact, and the match stream then holds
 the rule correlator and, through it, ingress.
 
-Rule *r* is kept in scoreboard bank *r* mod 64 (small build *r* mod 32), and a bank takes
-one (rule, slot) update a cycle. On random payload a one-byte string needs up to 0.074
-updates a cycle for each pair that names it (large build, 160 to 192-byte frames), so the
-targets hold while no scoreboard bank holds more than 13 pairs that name one-byte
-strings. Rule IDs drawn at random can exceed that, and rule IDs that gather those pairs
-in one bank lower the rate further. With all of them in one bank a 256-byte frame takes
-about 118 cycles. The verdicts and match records stay exact.
+Entry *n* of the rule table is kept in scoreboard bank *n* mod 64 (small build *n* mod
+32), and a bank takes one (entry, slot) update a cycle. On random payload a one-byte
+string needs up to 0.074 updates a cycle for each pair that names it in the large build
+(160 and 192-byte frames) and 0.037 in the small build (176-byte frames). The targets
+therefore hold while no scoreboard bank holds more than 13 (small build 26) pairs that
+name one-byte strings. The correlator testbench loads one bank with exactly that many
+and checks that the rule correlator keeps pace with the short events at 160 to 208-byte
+frames. A table beyond the limit runs below one beat every cycle by backpressure, and no
+update is lost.
+
+The rule compiler places rules in entries to stay within the limit. It takes the rules
+in descending order of their pairs that name one-byte strings, then of all their pairs,
+then in ascending rule ID, and puts each at the lowest free row of the bank with the
+fewest one-byte pairs that has a free row. Ties go to the bank whose column (bank mod 4)
+holds the fewest entries already named by the rule's strings, which keeps their lists
+short, then to the fewest pairs in all, then to the lowest bank. For a table of *P* such
+pairs no bank then holds more than (*P* - 4) / 64 rounded down, plus 4 (small build
+(*P* - 4) / 32), which keeps the limit while *P* is at most 643 (small build 739). Above
+832 pairs no placement keeps it. The one-byte table of the targets (209 pairs, small
+build 52) gets at most 7 (small build 5) in a bank. The table builder of the testbenches
+places rules this way.
 
 Latency
 ^^^^^^^
