@@ -19,6 +19,7 @@ module thr_correlator_cover
   logic list_wraps;
   logic list_empty;
   logic bounds_exceeded;
+  logic id_repeated;
 
   // Find two confirmed strings of one cycle that end one to three bytes apart. Every
   // confirmed string is at least four bytes long, so the two share bytes.
@@ -142,6 +143,17 @@ module thr_correlator_cover
 
   c_verdict_gen_bit :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_verdict && i_flags.gen_bit);
+
+  // Find one rule ID in two places of the three lowest, fired by two entries that hold it
+  always_comb begin
+    id_repeated = i_flags.rule_count > RULE_COUNT_W'(1) && i_flags.rule_id0 == i_flags.rule_id1;
+    if (i_flags.rule_count > RULE_COUNT_W'(2) && i_flags.rule_id1 == i_flags.rule_id2) begin
+      id_repeated = 1'b1;
+    end
+  end
+
+  c_verdict_rule_repeated :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_verdict && id_repeated);
 
 endmodule
 
