@@ -591,8 +591,10 @@ void Bench::sample_match() {
       for (uint32_t id : earlier.seen) missing << " " << id;
       missing << ")";
       error(text.str() + missing.str());
-      for (uint32_t id : earlier.expected) {
-        if (!earlier.seen.count(id)) --records_missing_;
+      for (uint32_t id : std::set<uint32_t>(earlier.expected.begin(), earlier.expected.end())) {
+        size_t want = earlier.expected.count(id);
+        size_t got = earlier.seen.count(id);
+        if (got < want) records_missing_ -= want - got;
       }
       earlier.seen = earlier.expected;
     }
@@ -605,8 +607,9 @@ void Bench::sample_match() {
     for (uint32_t id : records.expected) expected << " " << id;
     expected << ")";
     error(text.str() + expected.str());
-  } else if (records.seen.count(rule)) {
-    error(text.str() + "duplicate record for packet " + std::to_string(records.sequence));
+  } else if (records.seen.count(rule) >= records.expected.count(rule)) {
+    error(text.str() + "duplicate record for packet " + std::to_string(records.sequence) + ", the model expects " +
+          std::to_string(records.expected.count(rule)));
   } else {
     --records_missing_;
   }

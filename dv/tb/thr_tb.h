@@ -144,12 +144,12 @@ struct Expected {
   uint64_t first_cycle;
 };
 
-// Match records of one packet
+// Match records of one packet. An ID held by two fired rule entries is recorded twice.
 struct RecordSet {
   uint64_t sequence;
   uint16_t pkt_num;
-  std::set<uint32_t> expected;
-  std::set<uint32_t> seen;
+  std::multiset<uint32_t> expected;
+  std::multiset<uint32_t> seen;
 };
 
 // Totals of the model's results for the packets seen at egress, for the counter checks

@@ -855,8 +855,8 @@ void carried_bounds(Bench& bench) {
       bench.check(result.tail_len <= stream.size(), frame.summary + ": tail of " + std::to_string(result.tail_len) +
                                                         " bytes, the flow has sent " + std::to_string(stream.size()));
       std::vector<uint8_t> tail(stream.end() - std::min<size_t>(result.tail_len, stream.size()), stream.end());
-      std::set<uint32_t> model(result.rules.begin(), result.rules.end());
-      std::set<uint32_t> want = rules_from_fields(*images[bank], fields[bank], banks.strings, tail, payload);
+      std::multiset<uint32_t> model(result.rules.begin(), result.rules.end());
+      std::multiset<uint32_t> want = rules_from_fields(*images[bank], fields[bank], banks.strings, tail, payload);
       bench.check(model == want, frame.summary + " in generation " + std::to_string(result.gen) + ": the model fires " +
                                       rules_text(model) + ", the fields of bank image " + std::to_string(bank) +
                                       " give " + rules_text(want));

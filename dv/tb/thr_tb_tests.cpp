@@ -132,7 +132,8 @@ thr::TableWords random_entry(uint8_t selector, std::mt19937_64& rng) {
       words[THR_RULE_LIST_COLUMN_WORD(i)] |= draw(column) << THR_RULE_LIST_COLUMN_SHIFT(i);
     }
   } else if (selector == THR_TABLE_RULE) {
-    words[0] = draw(THR_RULE_W0_VALID_MASK | THR_RULE_W0_SLOT_MASK_MASK | THR_RULE_W0_CLASS_MASK);
+    words[0] = fields(THR_RULE_W0_VALID_MASK | THR_RULE_W0_SLOT_MASK_MASK | THR_RULE_W0_CLASS_MASK,
+                      THR_RULE_W0_RULE_ID_MASK);
     for (uint32_t slot = 0; slot < 4; ++slot) {
       words[THR_RULE_WINDOW_WORD(slot)] = draw(THR_RULE_WINDOW_LO_MASK | THR_RULE_WINDOW_HI_MASK);
     }
@@ -622,9 +623,9 @@ class FieldWatch {
     if (found == bank_of_.end()) return;
     const int bank = found->second;
     const std::vector<uint8_t>& payload = result.parse.payload;
-    std::set<uint32_t> model(result.rules.begin(), result.rules.end());
-    std::set<uint32_t> want = rules_from_fields(*images_[bank], fields_[bank], banks_.strings, {}, payload);
-    std::set<uint32_t> mixed = rules_with_bounds(*images_[bank], fields_[bank], fields_[1 - bank], banks_.strings, {}, payload);
+    std::multiset<uint32_t> model(result.rules.begin(), result.rules.end());
+    std::multiset<uint32_t> want = rules_from_fields(*images_[bank], fields_[bank], banks_.strings, {}, payload);
+    std::multiset<uint32_t> mixed = rules_with_bounds(*images_[bank], fields_[bank], fields_[1 - bank], banks_.strings, {}, payload);
     bench_.check(model == want, frame.summary + " in generation " + std::to_string(result.gen) + ": the model fires " +
                                     rules_text(model) + ", the fields of bank image " + std::to_string(bank) +
                                     " give " + rules_text(want));
@@ -764,9 +765,12 @@ void test_register_header(Bench& bench) {
   cls.flags_mask = 0x12;
   set.classes = {thr::ClassSpec{}, cls};
   const uint32_t rule_id = 11;
-  set.rules.push_back(thr::RuleSpec{rule_id, 1, {{0, 3, 700}, {1, 12, 5000}}});
+  const uint32_t rule_entry = 1001;
+  set.rules.push_back(thr::RuleSpec{rule_id, 1, {{0, 3, 700}, {1, 12, 5000}}, static_cast<int32_t>(rule_entry)});
   thr::BuiltTables built = thr::build_tables(build, set, bench.rng());
   if (!built.ok) throw TestFailure("table builder refused the header rule set: " + built.error);
+  bench.check(built.rule_entries == std::vector<uint32_t>{rule_entry},
+              "the table builder did not keep rule " + std::to_string(rule_id) + " in entry " + std::to_string(rule_entry));
   const uint32_t short_id = built.string_ids[0];
   const uint32_t long_id = built.string_ids[1];
   bench.check(short_id >= THR_STRING_ID_SHORT && long_id >= THR_STRING_ID_CLASS(1) && long_id < THR_STRING_ID_CLASS(2),
@@ -839,24 +843,25 @@ void test_register_header(Bench& bench) {
   }
   bench.check(found, "no signature entry holds string " + std::to_string(long_id));
 
-  // Correlator, rule entry and the rule-list columns of both strings
-  thr::TableWords rule_words = image_entry(built.image, THR_TABLE_RULE, rule_id);
+  // Correlator, rule entry and the rule-list columns of both strings, which name the entry
+  thr::TableWords rule_words = image_entry(built.image, THR_TABLE_RULE, rule_entry);
   thr::TableWords rule_put{};
-  rule_put[0] = THR_PUT(THR_RULE_W0_VALID, 1) | THR_PUT(THR_RULE_W0_SLOT_MASK, 3) | THR_PUT(THR_RULE_W0_CLASS, 1);
+  rule_put[0] = THR_PUT(THR_RULE_W0_VALID, 1) | THR_PUT(THR_RULE_W0_SLOT_MASK, 3) | THR_PUT(THR_RULE_W0_CLASS, 1) |
+                THR_PUT(THR_RULE_W0_RULE_ID, rule_id);
   rule_put[THR_RULE_WINDOW_WORD(0)] = THR_PUT(THR_RULE_WINDOW_LO, 3) | THR_PUT(THR_RULE_WINDOW_HI, 700);
   rule_put[THR_RULE_WINDOW_WORD(1)] = THR_PUT(THR_RULE_WINDOW_LO, 12) | THR_PUT(THR_RULE_WINDOW_HI, 5000);
   bench.check(rule_put == rule_words, "rule entry from the header " + words_text(rule_put) +
                                           ", from the table builder " + words_text(rule_words));
-  write_and_read(bench, THR_TABLE_RULE, rule_id, rule_put, "rule entry");
+  write_and_read(bench, THR_TABLE_RULE, rule_entry, rule_put, "rule entry");
   bench.check(short_pointer != long_pointer, "both strings share rule-list word " + std::to_string(long_pointer));
-  const uint32_t position = rule_id % 4;
+  const uint32_t position = rule_entry % 4;
   for (const auto& [pointer, slot] : {std::pair<uint32_t, uint32_t>{long_pointer, 1}, {short_pointer, 0}}) {
     thr::TableWords list_words = image_entry(built.image, THR_TABLE_RULE_LIST, pointer);
     uint32_t column = (list_words[THR_RULE_LIST_COLUMN_WORD(position)] >> THR_RULE_LIST_COLUMN_SHIFT(position)) &
                       THR_RULE_LIST_COLUMN_MASK;
-    bench.check(column == thr_column(rule_id, slot) && thr_column_rule(column, position) == rule_id &&
+    bench.check(column == thr_column(rule_entry, slot) && thr_column_rule(column, position) == rule_entry &&
                     THR_GET(column, THR_COLUMN_SLOT) == slot,
-                "rule-list column " + hex(column) + " does not name rule " + std::to_string(rule_id) + " slot " +
+                "rule-list column " + hex(column) + " does not name entry " + std::to_string(rule_entry) + " slot " +
                     std::to_string(slot));
     write_and_read(bench, THR_TABLE_RULE_LIST, pointer, list_words, "rule-list word");
   }
@@ -954,6 +959,30 @@ void test_table_access(Bench& bench) {
   };
   bench.note("reading back");
   compare_all("read back");
+
+  // The rule ID of every rule entry is among the bits the model keeps, so a design that drops it fails
+  for (auto [selector, index] : written) {
+    if (selector != THR_TABLE_RULE) continue;
+    uint32_t stored = THR_GET(model.table_read(selector, index)[0], THR_RULE_W0_RULE_ID);
+    uint32_t seen = THR_GET(bench.read_entry(selector, index)[0], THR_RULE_W0_RULE_ID);
+    bench.check(stored != 0 && seen == stored, "rule entry " + std::to_string(index) + " reads rule ID " +
+                                                   std::to_string(seen) + ", the model holds " + std::to_string(stored));
+  }
+
+  // A rule entry with every bit of W0 set reads back the model's readable bits, the highest rule ID among them
+  const uint32_t last_rule = static_cast<uint32_t>(THR_RULE_ENTRIES - 1);
+  thr::TableWords all_ones = random_entry(THR_TABLE_RULE, bench.rng());
+  all_ones[0] = ~0u;
+  bench.check(bench.table_command(THR_TABLE_RULE, last_rule, THR_TABLE_CMD_WRITE, &all_ones) == kOkay,
+              "write of the last rule entry refused");
+  model.table_write(THR_TABLE_RULE, last_rule, all_ones);
+  thr::TableWords want = model.table_read(THR_TABLE_RULE, last_rule);
+  thr::TableWords seen = bench.read_entry(THR_TABLE_RULE, last_rule);
+  bench.check(THR_GET(want[0], THR_RULE_W0_RULE_ID) == last_rule,
+              "the model keeps rule ID " + std::to_string(THR_GET(want[0], THR_RULE_W0_RULE_ID)) + " of W0 " +
+                  hex(all_ones[0]) + ", expected " + std::to_string(last_rule));
+  bench.check(seen == want, "rule entry " + std::to_string(last_rule) + " with W0 " + hex(all_ones[0]) + " reads " +
+                                words_text(seen) + ", expected " + words_text(want));
 
   // Refused commands
   bench.note("refused commands");
@@ -1251,6 +1280,80 @@ void test_swap_traffic(Bench& bench) {
   for (int i = 0; i < 20; ++i) bench.send(traffic.next(both));
   drain_reporting(bench);
   bench.check(bench.totals().rules > 0, "no rule fired in the model, so the generations were not told apart");
+
+  // Same rules in three placements: the table builder's, the builder's mirrored so that every rule
+  // moves to another scoreboard bank, and each rule in the entry of its own ID
+  bench.note("same rules placed differently");
+  std::vector<std::vector<uint8_t>> strings = draw_strings(bench);
+  thr::RuleSet set = string_rule_set(strings, 500);
+  set.rules.push_back(thr::RuleSpec{510, 0, {{0}, {2}}});
+  set.rules.push_back(thr::RuleSpec{511, 0, {{1}, {3}}});
+  set.rules.push_back(thr::RuleSpec{512, 0, {{2}, {4}}});
+  const uint32_t rules = static_cast<uint32_t>(bench.build().rules);
+  const uint32_t banks = static_cast<uint32_t>(thr::scoreboard_banks(bench.build()));
+  std::array<thr::BuiltTables, 3> placements;
+  placements[0] = build_with_seed(bench, set, bench.table_seed);
+  thr::RuleSet mirrored = set;
+  thr::RuleSet own = set;
+  for (size_t i = 0; i < set.rules.size(); ++i) {
+    mirrored.rules[i].entry = static_cast<int32_t>(rules - 1 - placements[0].rule_entries[i]);
+    own.rules[i].entry = static_cast<int32_t>(set.rules[i].rule_id);
+  }
+  placements[1] = build_with_seed(bench, mirrored, bench.table_seed);
+  placements[2] = build_with_seed(bench, own, bench.table_seed);
+  std::string entries;
+  for (size_t i = 0; i < set.rules.size(); ++i) {
+    uint32_t first = placements[0].rule_entries[i];
+    uint32_t second = placements[1].rule_entries[i];
+    bench.check(first % banks != second % banks, "rule " + std::to_string(set.rules[i].rule_id) + " sits in entries " +
+                                                     std::to_string(first) + " and " + std::to_string(second) +
+                                                     " of one bank");
+    entries += (i ? ", " : "") + std::to_string(set.rules[i].rule_id) + " in " + std::to_string(first) + " and " +
+               std::to_string(second);
+  }
+  bench.note("rule IDs and entries of the first two placements: " + entries);
+
+  // Count each placement's packets and rules in the model
+  std::map<uint32_t, size_t> placement_of;
+  std::array<uint64_t, 3> packets{};
+  std::array<uint64_t, 3> fired{};
+  struct HookGuard {
+    Bench& bench;
+    ~HookGuard() { bench.ingress_hook = nullptr; }
+  } guard{bench};
+  bench.ingress_hook = [&](const Frame&, const thr::PacketResult& result) {
+    auto found = placement_of.find(result.gen);
+    if (result.parse.not_inspected || found == placement_of.end()) return;
+    ++packets[found->second];
+    fired[found->second] += result.rules.size();
+  };
+  bench.load_tables(placements[0].image);
+  placement_of[bench.model().gen_number() + 1] = 0;
+  bench.swap();
+
+  // Swap to the next placement while packets of the current one are inside
+  bench.egress_ready = Readiness{70, 1, 50};
+  bench.ingress_gap_percent = 5;
+  for (size_t round = 0; round < 6; ++round) {
+    size_t next = (round + 1) % placements.size();
+    bench.load_tables(placements[next].image);
+    uint64_t start = bench.ingress_packets();
+    for (int i = 0; i < 40; ++i) bench.send(traffic.next(strings));
+    while (bench.ingress_packets() < start + 15) bench.tick();
+    placement_of[bench.model().gen_number() + 1] = next;
+    bench.reg_write(THR_REG_GEN_CTRL, THR_PUT(THR_GEN_CTRL_SWAP, 1));
+    uint64_t at_swap = bench.ingress_packets();
+    drain_reporting(bench);
+    bench.wait_not_pending();
+    bench.note("swap to placement " + std::to_string(next) + ": " + std::to_string(at_swap - start) +
+               " packets before it, " + std::to_string(bench.ingress_packets() - at_swap) + " after");
+  }
+  for (size_t placement = 0; placement < placements.size(); ++placement) {
+    bench.note("placement " + std::to_string(placement) + ": " + std::to_string(packets[placement]) + " packets, " +
+               std::to_string(fired[placement]) + " rules in the model");
+    bench.check(fired[placement] > 0, "placement " + std::to_string(placement) +
+                                          " fired no rule in the model, so its swaps went untested");
+  }
 }
 
 // A string of the new generation starts in P0, spans all of a short P1 and ends in P2
@@ -1762,6 +1865,275 @@ void test_rules_basic(Bench& bench) {
   bench.check(fired > 0, "the rule cases fire no rule in the model");
 }
 
+// Rules placed in entries by hand
+
+// Strings of distinct bytes, two of each string class, and the filler bytes that none holds, so
+// that a packet holds exactly the strings put into it
+struct PlacedStrings {
+  std::vector<std::vector<uint8_t>> strings;
+  std::vector<uint8_t> filler;
+};
+
+PlacedStrings placed_strings(Bench& bench) {
+  PlacedStrings placed;
+  std::vector<uint8_t> bytes(256);
+  std::iota(bytes.begin(), bytes.end(), 0);
+  std::shuffle(bytes.begin(), bytes.end(), bench.rng());
+  size_t next = 0;
+  for (size_t length : {2, 3, 5, 6, 9, 12, 20, 33}) {
+    placed.strings.emplace_back(bytes.begin() + static_cast<std::ptrdiff_t>(next),
+                                bytes.begin() + static_cast<std::ptrdiff_t>(next + length));
+    next += length;
+  }
+  placed.filler.assign(bytes.begin() + static_cast<std::ptrdiff_t>(next), bytes.end());
+  return placed;
+}
+
+// Frame of filler bytes holding each chosen string once, in random order
+Frame placed_frame(Bench& bench, const PlacedStrings& placed, std::vector<size_t> chosen) {
+  std::shuffle(chosen.begin(), chosen.end(), bench.rng());
+  std::vector<uint8_t> payload;
+  auto fill = [&](size_t count) {
+    for (size_t i = 0; i < count; ++i) payload.push_back(placed.filler[bench.draw() % placed.filler.size()]);
+  };
+  std::string names;
+  for (size_t string : chosen) {
+    fill(bench.draw() % 40);
+    payload.insert(payload.end(), placed.strings[string].begin(), placed.strings[string].end());
+    names += (names.empty() ? "" : " ") + std::to_string(string);
+  }
+  fill(1 + bench.draw() % 40);
+  uint16_t port = static_cast<uint16_t>(1024 + bench.draw() % 4096);
+  Frame frame = tcp_frame({10, 5, 0, 1}, {10, 5, 0, 2}, port, 80, static_cast<uint32_t>(bench.draw()), 0x18, payload);
+  frame.summary = "strings " + (names.empty() ? std::string("none") : names) + ", " + frame.summary;
+  return frame;
+}
+
+// Each string of the set with probability one half, and the given ones in every other frame
+Frame placed_frame(Bench& bench, const PlacedStrings& placed, const std::vector<size_t>& together, bool with) {
+  std::vector<size_t> chosen;
+  for (size_t string = 0; string < placed.strings.size(); ++string) {
+    bool forced = with && std::count(together.begin(), together.end(), string);
+    if (forced || bench.draw() % 2) chosen.push_back(string);
+  }
+  return placed_frame(bench, placed, chosen);
+}
+
+thr::RuleSet placed_rule_set(const PlacedStrings& placed) {
+  thr::RuleSet set;
+  for (const std::vector<uint8_t>& bytes : placed.strings) set.strings.push_back({bytes, 0, kNoLimit});
+  set.classes.push_back(thr::ClassSpec{});
+  return set;
+}
+
+// Draw count distinct values from low to high, in ascending order
+std::vector<uint32_t> distinct_values(Bench& bench, size_t count, uint32_t low, uint32_t high) {
+  std::set<uint32_t> values;
+  while (values.size() < count) values.insert(pick(bench.rng(), low, high));
+  return std::vector<uint32_t>(values.begin(), values.end());
+}
+
+// Every packet's rules in the model against the image of its generation. The test counts the
+// packets whose three lowest IDs differ from the IDs of their three lowest fired entries and
+// those that report an ID twice.
+class PlacedWatch {
+ public:
+  struct Counts {
+    uint64_t packets = 0;
+    uint64_t fired = 0;
+    uint64_t told_apart = 0;
+    std::map<uint32_t, uint64_t> doubled;  // by rule ID, packets that report it twice
+    uint64_t doubled_in_verdict = 0;
+  };
+
+  PlacedWatch(Bench& bench, const PlacedStrings& placed) : bench_(bench), placed_(placed) {
+    bench.ingress_hook = [this](const Frame& frame, const thr::PacketResult& result) { look(frame, result); };
+  }
+  ~PlacedWatch() { bench_.ingress_hook = nullptr; }
+
+  // Tables of one generation, in place of those watched before
+  void follow(uint32_t number, const thr::RuleSet& set, const thr::BuiltTables& built) {
+    images_.clear();
+    Image& image = images_[number];
+    image.index = std::make_unique<ImageIndex>(built.image);
+    image.fields = set_fields(*image.index, built.string_ids);
+    std::map<uint32_t, int> holders;
+    for (size_t i = 0; i < set.rules.size(); ++i) {
+      image.entry_of[set.rules[i].rule_id] = built.rule_entries[i];
+      ++holders[set.rules[i].rule_id];
+    }
+    for (const auto& [id, count] : holders) {
+      if (count > 1) image.entry_of.erase(id);
+    }
+  }
+
+  Counts counts() const { return images_.empty() ? Counts{} : images_.begin()->second.counts; }
+
+ private:
+  void look(const Frame& frame, const thr::PacketResult& result) {
+    auto found = images_.find(result.gen);
+    if (result.parse.not_inspected || found == images_.end()) return;
+    Image& image = found->second;
+    std::multiset<uint32_t> model(result.rules.begin(), result.rules.end());
+    std::multiset<uint32_t> want = rules_from_fields(*image.index, image.fields, placed_.strings, {}, result.parse.payload);
+    std::string what = frame.summary + " in generation " + std::to_string(result.gen);
+    bench_.check(model == want, what + ": the model reports " + rules_text(model) + ", the image gives " +
+                                    rules_text(want));
+
+    // Verdict fields from the stored IDs
+    std::vector<uint32_t> ids(want.begin(), want.end());
+    const thr::Verdict& verdict = result.verdict;
+    bool lowest = verdict.rule_count == ids.size() && verdict.overflow == (ids.size() > 3);
+    for (size_t i = 0; i < 3; ++i) lowest = lowest && verdict.rule_ids[i] == (i < ids.size() ? ids[i] : 0);
+    bench_.check(lowest, what + ": the model's verdict holds " + std::to_string(verdict.rule_count) + " rules, IDs " +
+                             std::to_string(verdict.rule_ids[0]) + " " + std::to_string(verdict.rule_ids[1]) + " " +
+                             std::to_string(verdict.rule_ids[2]) + ", the image gives " + rules_text(want));
+
+    // Three lowest IDs against the IDs of the three lowest fired entries
+    std::vector<std::pair<uint32_t, uint32_t>> by_entry;
+    for (uint32_t id : ids) {
+      auto entry = image.entry_of.find(id);
+      if (entry != image.entry_of.end()) by_entry.push_back({entry->second, id});
+    }
+    std::sort(by_entry.begin(), by_entry.end());
+    if (by_entry.size() == ids.size() && ids.size() > 3) {
+      std::set<uint32_t> from_entries;
+      for (size_t i = 0; i < 3; ++i) from_entries.insert(by_entry[i].second);
+      if (from_entries != std::set<uint32_t>(ids.begin(), ids.begin() + 3)) ++image.counts.told_apart;
+    }
+    for (uint32_t id : std::set<uint32_t>(ids.begin(), ids.end())) {
+      if (want.count(id) < 2) continue;
+      ++image.counts.doubled[id];
+      if (std::count(verdict.rule_ids.begin(), verdict.rule_ids.end(), id) >= 2) ++image.counts.doubled_in_verdict;
+    }
+    ++image.counts.packets;
+    image.counts.fired += ids.size();
+  }
+
+  struct Image {
+    std::unique_ptr<ImageIndex> index;
+    std::vector<StringFields> fields;
+    std::map<uint32_t, uint32_t> entry_of;  // by rule ID, for IDs held by one entry
+    Counts counts;
+  };
+
+  Bench& bench_;
+  const PlacedStrings& placed_;
+  std::map<uint32_t, Image> images_;
+};
+
+// Send frames of the placed strings, with the match stream and egress often held
+void send_placed(Bench& bench, const PlacedStrings& placed, const std::vector<size_t>& together, int frames) {
+  bench.egress_ready = Readiness{80, 2, 20};
+  bench.match_ready = Readiness{60, 3, 40};
+  for (int i = 0; i < frames; ++i) bench.send(placed_frame(bench, placed, together, i % 2 == 0));
+  drain_reporting(bench);
+}
+
+void test_rules_placed(Bench& bench) {
+  const uint32_t rules = static_cast<uint32_t>(bench.build().rules);
+  const uint32_t banks = static_cast<uint32_t>(thr::scoreboard_banks(bench.build()));
+  PlacedStrings placed = placed_strings(bench);
+  PlacedWatch watch(bench, placed);
+
+  // Slots of twelve rules placed by hand, and two rules that the builder places
+  std::vector<std::vector<uint32_t>> slots = {{0}, {1}, {2}, {3}, {4}, {5}, {6}, {7}, {0, 4}, {2, 6}, {5, 7}, {1, 3, 7}};
+  std::shuffle(slots.begin(), slots.end(), bench.rng());
+  std::vector<uint32_t> ids = distinct_values(bench, slots.size() + 2, 0, rules - 1);
+  std::vector<uint32_t> entries = distinct_values(bench, slots.size() - 2, 1, rules - 2);
+  entries.push_back(0);
+  entries.push_back(rules - 1);
+  std::sort(entries.rbegin(), entries.rend());
+  std::shuffle(ids.begin() + static_cast<std::ptrdiff_t>(slots.size()), ids.end(), bench.rng());
+
+  // Ascending IDs in descending entries
+  thr::RuleSet opposite = placed_rule_set(placed);
+  for (size_t rule = 0; rule < slots.size(); ++rule) {
+    thr::RuleSpec spec{ids[rule], 0, {}, static_cast<int32_t>(entries[rule])};
+    for (uint32_t string : slots[rule]) spec.slots.push_back({string});
+    opposite.rules.push_back(spec);
+  }
+  opposite.rules.push_back(thr::RuleSpec{ids[slots.size()], 0, {{1}}});
+  opposite.rules.push_back(thr::RuleSpec{ids[slots.size() + 1], 0, {{6}}});
+  thr::BuiltTables opposite_built = build_with_seed(bench, opposite, bench.table_seed);
+  for (size_t rule = 0; rule < slots.size(); ++rule) {
+    bench.check(opposite_built.rule_entries[rule] == entries[rule],
+                "the table builder put rule " + std::to_string(ids[rule]) + " in entry " +
+                    std::to_string(opposite_built.rule_entries[rule]) + ", not in " + std::to_string(entries[rule]));
+  }
+  std::string placement;
+  for (size_t rule = 0; rule < opposite.rules.size(); ++rule) {
+    placement += (rule ? ", " : "") + std::to_string(opposite.rules[rule].rule_id) + " in " +
+                 std::to_string(opposite_built.rule_entries[rule]);
+  }
+  bench.note("rule IDs and entries: " + placement);
+
+  // One ID in two entries of different banks, with a lower ID and a higher one beside it, and the
+  // highest ID in two entries of one bank
+  std::vector<uint32_t> around = distinct_values(bench, 4, 0, rules - 1);
+  const uint32_t lower = around[0];
+  const uint32_t shared = around[1];
+  const uint32_t higher = around[2];
+  const uint32_t same_bank = around[3];
+  const uint32_t first_entry = pick(bench.rng(), 0, rules / 2 - 1);
+  const uint32_t second_entry = (first_entry + rules / 2 + 1 + bench.draw() % (banks - 2)) % rules;
+  const uint32_t row_entry = first_entry + 1;
+  const std::vector<uint32_t> forced = {first_entry, second_entry, row_entry, row_entry + banks};
+  thr::RuleSet doubled = placed_rule_set(placed);
+  doubled.rules.push_back(thr::RuleSpec{shared, 0, {{0}}, static_cast<int32_t>(forced[0])});
+  doubled.rules.push_back(thr::RuleSpec{shared, 0, {{1}}, static_cast<int32_t>(forced[1])});
+  doubled.rules.push_back(thr::RuleSpec{same_bank, 0, {{5}}, static_cast<int32_t>(forced[2])});
+  doubled.rules.push_back(thr::RuleSpec{same_bank, 0, {{6}}, static_cast<int32_t>(forced[3])});
+  doubled.rules.push_back(thr::RuleSpec{lower, 0, {{2}, {3}}});
+  doubled.rules.push_back(thr::RuleSpec{higher, 0, {{4}}});
+  thr::BuiltTables doubled_built = build_with_seed(bench, doubled, bench.table_seed);
+  for (size_t rule = 0; rule < forced.size(); ++rule) {
+    bench.check(doubled_built.rule_entries[rule] == forced[rule],
+                "the table builder put rule " + std::to_string(doubled.rules[rule].rule_id) + " in entry " +
+                    std::to_string(doubled_built.rule_entries[rule]) + ", not in " + std::to_string(forced[rule]));
+  }
+  bench.check(first_entry % banks != second_entry % banks, "entries " + std::to_string(first_entry) + " and " +
+                                                               std::to_string(second_entry) + " share a bank");
+  bench.note("rule " + std::to_string(shared) + " in entries " + std::to_string(first_entry) + " and " +
+             std::to_string(second_entry) + ", rules " + std::to_string(lower) + " and " + std::to_string(higher) +
+             " beside them, rule " + std::to_string(same_bank) + " in entries " + std::to_string(forced[2]) + " and " +
+             std::to_string(forced[3]) + " of bank " + std::to_string(row_entry % banks));
+
+  // Opposite orders, with every ID held once
+  bench.note("entries and IDs in opposite orders");
+  bring_up(bench, opposite_built.image, true, false);
+  watch.follow(bench.model().gen_number(), opposite, opposite_built);
+  send_placed(bench, placed, {}, 80);
+  const PlacedWatch::Counts first = watch.counts();
+
+  // One ID in two entries. A reset lets the tables go to the bank that the bench knows, which
+  // saves rewriting every entry of the other bank.
+  bench.note("one rule ID in two entries");
+  bring_up(bench, doubled_built.image, true, false);
+  watch.follow(bench.model().gen_number(), doubled, doubled_built);
+  send_placed(bench, placed, {0, 1}, 80);
+  const PlacedWatch::Counts second = watch.counts();
+
+  bench.note(std::to_string(first.packets) + " packets in opposite orders fired " + std::to_string(first.fired) +
+             " rules, " + std::to_string(first.told_apart) +
+             " with three lowest IDs other than those of the three lowest entries");
+  auto twice = [&](uint32_t id) {
+    auto found = second.doubled.find(id);
+    return found == second.doubled.end() ? uint64_t{0} : found->second;
+  };
+  bench.note(std::to_string(second.packets) + " packets with IDs in two entries fired " + std::to_string(second.fired) +
+             " rules. Rule " + std::to_string(shared) + " was reported twice in " + std::to_string(twice(shared)) +
+             " packets, rule " + std::to_string(same_bank) + " in " + std::to_string(twice(same_bank)) + ", and " +
+             std::to_string(second.doubled_in_verdict) + " verdicts held an ID twice among their three lowest");
+  bench.check(first.packets == 80 && second.packets == 80, "not every packet was inspected under its generation");
+  bench.check(first.told_apart >= 10, "only " + std::to_string(first.told_apart) +
+                                          " packets tell the three lowest IDs from the three lowest entries");
+  bench.check(twice(shared) >= 20 && twice(same_bank) >= 5 && second.doubled_in_verdict > 0,
+              "rules " + std::to_string(shared) + " and " + std::to_string(same_bank) + " reported twice in " +
+                  std::to_string(twice(shared)) + " and " + std::to_string(twice(same_bank)) +
+                  " packets, an ID twice in the verdict in " + std::to_string(second.doubled_in_verdict));
+}
+
 // Control writes under traffic
 
 // Where a register write response fell in the ingress stream
@@ -2151,6 +2523,7 @@ const std::vector<Test>& tests() {
       {"jumbo_then_small", test_jumbo_then_small, 2000000},
       {"latency_64", test_latency_64, 2000000},
       {"rules_basic", test_rules_basic, 8000000},
+      {"rules_placed", test_rules_placed, 2000000},
       {"perf_full_tables", test_perf_full_tables, 12000000},
       {"perf_short_bytes", test_perf_short_bytes, 12000000},
       {"perf_short_bytes_tables", test_perf_short_bytes_tables, 30000000},

@@ -329,8 +329,8 @@ inline StringFields string_fields(const ImageIndex& image, uint32_t string_id) {
   return fields;
 }
 
-// (rule, slot) pairs that a run of rule-list words names
-inline std::set<std::pair<uint32_t, uint32_t>> list_pairs(const ImageIndex& image, uint32_t pointer, uint32_t count) {
+// (entry, slot) pairs that a run of rule-list words names
+inline std::set<std::pair<uint32_t, uint32_t>> list_entries(const ImageIndex& image, uint32_t pointer, uint32_t count) {
   std::set<std::pair<uint32_t, uint32_t>> pairs;
   for (uint32_t word = 0; word < count; ++word) {
     thr::TableWords words = image.at(THR_TABLE_RULE_LIST, (pointer + word) % THR_RULE_LIST_ENTRIES);
@@ -342,6 +342,18 @@ inline std::set<std::pair<uint32_t, uint32_t>> list_pairs(const ImageIndex& imag
       }
     }
   }
+  return pairs;
+}
+
+// Rule ID that a rule-table entry reports
+inline uint32_t entry_rule_id(const ImageIndex& image, uint32_t entry) {
+  return THR_GET(image.at(THR_TABLE_RULE, entry)[0], THR_RULE_W0_RULE_ID);
+}
+
+// (rule ID, slot) pairs that a run of rule-list words names, through the entries' stored IDs
+inline std::set<std::pair<uint32_t, uint32_t>> list_pairs(const ImageIndex& image, uint32_t pointer, uint32_t count) {
+  std::set<std::pair<uint32_t, uint32_t>> pairs;
+  for (const auto& [entry, slot] : list_entries(image, pointer, count)) pairs.insert({entry_rule_id(image, entry), slot});
   return pairs;
 }
 
@@ -361,12 +373,13 @@ inline std::vector<StringFields> set_fields(const ImageIndex& image, const std::
   return fields;
 }
 
-// Rules that an image fires for a packet of header class 0, with the bounds and rule lists given
-// per string, following the Search and Rules sections. The tail bytes stand in front of the
-// payload at negative positions.
-inline std::set<uint32_t> rules_from_fields(const ImageIndex& image, const std::vector<StringFields>& fields,
-                                            const std::vector<std::vector<uint8_t>>& strings,
-                                            const std::vector<uint8_t>& tail, const std::vector<uint8_t>& payload) {
+// Rule IDs that an image reports for a packet of header class 0, with the bounds and rule lists
+// given per string, following the Search and Rules sections. Lists name entries, and each fired
+// entry reports the ID it stores, so an ID held by two fired entries is counted twice. The tail
+// bytes stand in front of the payload at negative positions.
+inline std::multiset<uint32_t> rules_from_fields(const ImageIndex& image, const std::vector<StringFields>& fields,
+                                                 const std::vector<std::vector<uint8_t>>& strings,
+                                                 const std::vector<uint8_t>& tail, const std::vector<uint8_t>& payload) {
   std::vector<uint8_t> buffer = tail;
   buffer.insert(buffer.end(), payload.begin(), payload.end());
   const long tail_length = static_cast<long>(tail.size());
@@ -383,18 +396,18 @@ inline std::set<uint32_t> rules_from_fields(const ImageIndex& image, const std::
       if (end < 0 || end < static_cast<long>(fields[i].lo) || end >= payload_length) continue;
       if (!std::equal(bytes.begin(), bytes.end(), buffer.begin() + start)) continue;
       if (end <= static_cast<long>(fields[i].hi)) {
-        for (const auto& pair : list_pairs(image, fields[i].pointer, fields[i].count)) slot_events[pair].push_back(end);
+        for (const auto& pair : list_entries(image, fields[i].pointer, fields[i].count)) slot_events[pair].push_back(end);
       }
       break;
     }
   }
 
-  // Rules of class 0 whose every slot of the mask holds an event inside its window
-  std::set<uint32_t> fired;
+  // Entries of class 0 whose every slot of the mask holds an event inside its window
+  std::multiset<uint32_t> fired;
   std::set<uint32_t> named;
   for (const auto& item : slot_events) named.insert(item.first.first);
-  for (uint32_t rule : named) {
-    thr::TableWords words = image.at(THR_TABLE_RULE, rule);
+  for (uint32_t entry : named) {
+    thr::TableWords words = image.at(THR_TABLE_RULE, entry);
     uint32_t mask = THR_GET(words[0], THR_RULE_W0_SLOT_MASK);
     if (!THR_GET(words[0], THR_RULE_W0_VALID) || mask == 0 || THR_GET(words[0], THR_RULE_W0_CLASS) != 0) continue;
     bool satisfied = true;
@@ -403,21 +416,21 @@ inline std::set<uint32_t> rules_from_fields(const ImageIndex& image, const std::
       uint32_t window = words[THR_RULE_WINDOW_WORD(slot)];
       long lo = THR_GET(window, THR_RULE_WINDOW_LO);
       long hi = THR_GET(window, THR_RULE_WINDOW_HI);
-      auto found = slot_events.find({rule, slot});
+      auto found = slot_events.find({entry, slot});
       satisfied = found != slot_events.end() &&
                   std::any_of(found->second.begin(), found->second.end(), [&](long end) { return end >= lo && end <= hi; });
     }
-    if (satisfied) fired.insert(rule);
+    if (satisfied) fired.insert(THR_GET(words[0], THR_RULE_W0_RULE_ID));
   }
   return fired;
 }
 
 // The same rules with the bounds of every string taken from other fields, as a design that mixed
 // up the banks would fire them
-inline std::set<uint32_t> rules_with_bounds(const ImageIndex& image, std::vector<StringFields> fields,
-                                            const std::vector<StringFields>& bounds,
-                                            const std::vector<std::vector<uint8_t>>& strings,
-                                            const std::vector<uint8_t>& tail, const std::vector<uint8_t>& payload) {
+inline std::multiset<uint32_t> rules_with_bounds(const ImageIndex& image, std::vector<StringFields> fields,
+                                                 const std::vector<StringFields>& bounds,
+                                                 const std::vector<std::vector<uint8_t>>& strings,
+                                                 const std::vector<uint8_t>& tail, const std::vector<uint8_t>& payload) {
   for (size_t i = 0; i < fields.size(); ++i) {
     fields[i].lo = bounds[i].lo;
     fields[i].hi = bounds[i].hi;
@@ -425,7 +438,8 @@ inline std::set<uint32_t> rules_with_bounds(const ImageIndex& image, std::vector
   return rules_from_fields(image, fields, strings, tail, payload);
 }
 
-inline std::string rules_text(const std::set<uint32_t>& rules) {
+template <typename Rules>
+std::string rules_text(const Rules& rules) {
   std::string text;
   for (uint32_t rule : rules) text += (text.empty() ? "" : " ") + std::to_string(rule);
   return text.empty() ? "none" : text;
