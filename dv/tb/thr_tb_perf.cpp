@@ -32,14 +32,15 @@ namespace {
 constexpr uint64_t kContextBase = 0x0000006c00000000ull;
 constexpr uint8_t kFlowNet = 16;
 
-// Report a run's stalls and fail on any after warm-up
-void judge_run(Bench& bench, const std::string& run, const RunFigures& figures) {
+// Report a run's stalls and, where the rate is required, fail on any after warm-up
+void judge_run(Bench& bench, const std::string& run, const RunFigures& figures, bool required) {
   double rate = figures.cycles ? static_cast<double>(figures.beats) / figures.cycles : 0.0;
   figure(bench, run + ": " + std::to_string(figures.stalls) + " ingress stall cycles after warm-up (target 0), " +
                     std::to_string(figures.beats) + " beats in " + std::to_string(figures.cycles) + " cycles, " +
                     fixed(rate, 3) + " beats per cycle, " + std::to_string(figures.warmup_stalls) +
-                    " stalls in the first " + std::to_string(kWarmupCycles) + " cycles");
-  bench.expect(figures.stalls == 0, Target::kStalls, run + ": ingress stalled " + std::to_string(figures.stalls) +
+                    " stalls in the first " + std::to_string(kWarmupCycles) + " cycles" +
+                    (required ? "" : ", rate reported only"));
+  bench.expect(!required || figures.stalls == 0, Target::kStalls, run + ": ingress stalled " + std::to_string(figures.stalls) +
                                        " cycles after warm-up, first at cycle " + std::to_string(figures.first_stall));
   bench.check(figures.cycles > 0 && figures.beats > 0, run + ": no beats measured after warm-up");
 }
@@ -67,6 +68,7 @@ struct RateRuns {
   uint64_t run_bytes = 128 * 1024;
   bool varied_headers = false;  // VLAN tags and IP and TCP options on every other flow
   bool planted = true;          // a last run with the strings of one rule in every frame
+  bool rate_required = true;    // false for tables beyond the bank limit, whose rate is only reported
 };
 
 // Figures of one measured run
@@ -89,10 +91,11 @@ void vary_headers(Bench& bench, std::vector<Flow>& flows) {
 }
 
 // Full-rate runs on the given tables, with active flows warm in the cache, one run per frame length
-std::vector<RunResult> full_rate_runs(Bench& bench, const thr::RuleSet& set, const RateRuns& runs) {
+std::vector<RunResult> full_rate_runs(Bench& bench, const thr::RuleSet& set, const thr::TableImage& image,
+                                      const RateRuns& runs) {
   TestClock timer;
   const thr::Build& build = bench.build();
-  full_rate_bring_up(bench, build_image(bench, set), kContextBase, true);
+  full_rate_bring_up(bench, image, kContextBase, true);
   const size_t flow_count = static_cast<size_t>(build.cache_entries);
   std::vector<Flow> flows = make_flows(bench, flow_count, kFlowNet);
   if (runs.varied_headers) vary_headers(bench, flows);
@@ -137,7 +140,7 @@ std::vector<RunResult> full_rate_runs(Bench& bench, const thr::RuleSet& set, con
                " bytes over " + std::to_string(used.size()) + " flows");
     int failures = bench.failures();
     RunFigures figures = run_ingress(bench, kWarmupCycles);
-    judge_run(bench, prefix + run.name, figures);
+    judge_run(bench, prefix + run.name, figures, runs.rate_required);
     drain_reporting(bench);
     if (bench.failures() > failures) ++failed_runs;
     results.push_back({prefix + run.name, figures});
@@ -189,6 +192,10 @@ std::vector<RunResult> full_rate_runs(Bench& bench, const thr::RuleSet& set, con
   return results;
 }
 
+std::vector<RunResult> full_rate_runs(Bench& bench, const thr::RuleSet& set, const RateRuns& runs) {
+  return full_rate_runs(bench, set, build_image(bench, set), runs);
+}
+
 // Tables of one-byte short strings
 
 // (rule, slot) pairs per string of full tables, and slots per rule on average
@@ -208,14 +215,14 @@ size_t one_byte_slots(const thr::RuleSet& set, const thr::RuleSpec& rule) {
 }
 
 // Spread the rule IDs at random over the whole range. With a modulus, exactly 19 (rule, slot) pairs
-// that name one-byte strings go on IDs of one residue, and no other rule takes that residue.
-void spread_rule_ids(Bench& bench, thr::RuleSet& set, uint32_t modulus) {
+// that name one-byte strings go on IDs of one residue, which is returned, and no other rule takes it.
+uint32_t spread_rule_ids(Bench& bench, thr::RuleSet& set, uint32_t modulus) {
   std::vector<uint32_t> ids(static_cast<size_t>(bench.build().rules));
   std::iota(ids.begin(), ids.end(), 0);
   std::shuffle(ids.begin(), ids.end(), bench.rng());
   if (modulus == 0) {
     for (size_t i = 0; i < set.rules.size(); ++i) set.rules[i].rule_id = ids[i];
-    return;
+    return 0;
   }
   uint32_t residue = static_cast<uint32_t>(bench.draw() % modulus);
   std::vector<uint32_t> same, other;
@@ -245,6 +252,7 @@ void spread_rule_ids(Bench& bench, thr::RuleSet& set, uint32_t modulus) {
     throw TestFailure("only " + std::to_string(placed) + " one-byte pairs fit on rule IDs of one residue mod " +
                       std::to_string(modulus));
   }
+  return residue;
 }
 
 // Bloom strings and classifier tables that every one-byte table of a test shares, so that each
@@ -262,7 +270,7 @@ thr::RuleSet one_byte_base(Bench& bench) {
 
 // Distinct one-byte strings in the short table and rules of random strings, as many as give each
 // string the (rule, slot) pairs of full tables on average
-thr::RuleSet one_byte_set(Bench& bench, const thr::RuleSet& base, uint32_t modulus) {
+thr::RuleSet one_byte_set(Bench& bench, const thr::RuleSet& base, uint32_t modulus, uint32_t& residue) {
   const thr::Build& build = bench.build();
   const size_t shorts = static_cast<size_t>(build.short_entries);
   thr::RuleSet set = base;
@@ -272,7 +280,7 @@ thr::RuleSet one_byte_set(Bench& bench, const thr::RuleSet& base, uint32_t modul
   for (size_t i = 0; i < shorts; ++i) set.strings[set.strings.size() - shorts + i].bytes = {bytes[i]};
   int rules = static_cast<int>(kPairsPerString * static_cast<double>(set.strings.size()) / kSlotsPerRule);
   set.rules = thr::random_rules(build, set, rules, bench.rng());
-  spread_rule_ids(bench, set, modulus);
+  residue = spread_rule_ids(bench, set, modulus);
   return set;
 }
 
@@ -290,8 +298,41 @@ std::string pairs_text(const thr::RuleSet& set, uint32_t modulus) {
          std::to_string(most) + " one-byte pairs on one residue mod " + std::to_string(modulus);
 }
 
+// Scoreboard bank whose rules take the crowded table's one-byte pairs in the forced placement
+constexpr uint32_t kCrowdedBank = 16;
+
+// Most one-byte pairs in one scoreboard bank at which the specification's line rate holds
+size_t bank_limit(const thr::Build& build) { return build.small ? 26 : 13; }
+
+// One-byte pairs that each scoreboard bank holds, from the rule lists and entries of a built image
+std::vector<size_t> one_byte_bank_load(Bench& bench, const thr::RuleSet& set, const thr::BuiltTables& built) {
+  const size_t banks = static_cast<size_t>(thr::scoreboard_banks(bench.build()));
+  std::vector<size_t> load(banks, 0);
+  ImageIndex image(built.image);
+  for (size_t i = 0; i < set.strings.size(); ++i) {
+    if (set.strings[i].bytes.size() != 1) continue;
+    StringFields fields = string_fields(image, built.string_ids[i]);
+    if (!fields.found) throw TestFailure("no short entry holds one-byte string " + std::to_string(i));
+    for (const auto& pair : list_entries(image, fields.pointer, fields.count)) ++load[pair.first % banks];
+  }
+  return load;
+}
+
+// Report the busiest bank of a placement, and give the table builder's bound for its pairs
+size_t report_bank_load(Bench& bench, const std::string& tables, const std::vector<size_t>& load, bool placed) {
+  const size_t pairs = std::accumulate(load.begin(), load.end(), size_t{0});
+  const size_t limit = (pairs < 4 ? 0 : (pairs - 4) / load.size()) + 4;
+  const size_t busiest = static_cast<size_t>(std::max_element(load.begin(), load.end()) - load.begin());
+  figure(bench, tables + ": busiest scoreboard bank " + std::to_string(busiest) + " with " +
+                    std::to_string(load[busiest]) + " of " + std::to_string(pairs) + " one-byte pairs over " +
+                    std::to_string(load.size()) + " banks" +
+                    (placed ? " (builder bound " + std::to_string(limit) + ")" : std::string()));
+  return limit;
+}
+
 // Several one-byte tables at line rate, among them one whose one-byte pairs crowd one residue of
-// the rule ID mod 32 and one mod 64
+// the rule ID mod 32 and one mod 64, each placed by the table builder. A last table forces the
+// rules of the mod-64 residue into one bank, whose rate is required only within the bank limit.
 void short_bytes_tables(Bench& bench) {
   TestClock timer;
   const thr::Build& build = bench.build();
@@ -312,25 +353,84 @@ void short_bytes_tables(Bench& bench) {
   RunResult worst{"", {}};
   double worst_rate = 2.0;
   const thr::RuleSet base = one_byte_base(bench);
+  thr::RuleSet crowded;
+  uint32_t crowded_residue = 0;
   for (size_t table = 0; table < moduli.size(); ++table) {
     TestClock table_timer;
     uint32_t modulus = moduli[table];
-    thr::RuleSet set = one_byte_set(bench, base, modulus);
+    uint32_t residue = 0;
+    thr::RuleSet set = one_byte_set(bench, base, modulus, residue);
     runs.tables = "table " + std::to_string(table + 1) +
                   (modulus ? ", IDs crowded mod " + std::to_string(modulus) : std::string(", random IDs"));
     figure(bench, runs.tables + ": " + std::to_string(set.strings.size()) + " strings, " +
                       std::to_string(set.rules.size()) + " rules, " + pairs_text(set, modulus ? modulus : 32));
-    for (const RunResult& result : full_rate_runs(bench, set, runs)) {
+
+    // Placement by the table builder
+    thr::BuiltTables built = build_with_seed(bench, set, bench.table_seed);
+    std::vector<size_t> load = one_byte_bank_load(bench, set, built);
+    size_t limit = report_bank_load(bench, runs.tables, load, true);
+    size_t most = *std::max_element(load.begin(), load.end());
+    bench.check(most <= limit, runs.tables + ": the table builder put " + std::to_string(most) +
+                                   " one-byte pairs in one bank, above its bound of " + std::to_string(limit));
+
+    for (const RunResult& result : full_rate_runs(bench, set, built.image, runs)) {
       if (result.figures.rate() < worst_rate) {
         worst_rate = result.figures.rate();
         worst = result;
       }
     }
     bench.note(runs.tables + " done, " + table_timer.text());
+    if (modulus == 64) {
+      crowded = set;
+      crowded_residue = residue;
+    }
   }
   figure(bench, "slowest of " + std::to_string(moduli.size() * runs.lengths.size()) + " runs: " + worst.name + ", " +
                     fixed(worst_rate, 3) + " beats per cycle, " + std::to_string(worst.figures.stalls) +
                     " stall cycles in " + std::to_string(worst.figures.beats) + " beats, " + timer.text());
+
+  // The crowded rules forced into consecutive rows of one bank, the others placed by the builder
+  TestClock table_timer;
+  const uint32_t banks = static_cast<uint32_t>(thr::scoreboard_banks(build));
+  uint32_t row = 0;
+  size_t forced_pairs = 0;
+  for (thr::RuleSpec& rule : crowded.rules) {
+    if (rule.rule_id % 64 != crowded_residue) continue;
+    rule.entry = static_cast<int32_t>(kCrowdedBank + banks * row++);
+    forced_pairs += one_byte_slots(crowded, rule);
+  }
+  runs.tables = "table " + std::to_string(moduli.size() + 1) + ", the rules of table " + std::to_string(moduli.size()) +
+                " with " + std::to_string(forced_pairs) + " one-byte pairs forced into bank " +
+                std::to_string(kCrowdedBank);
+  runs.rate_required = forced_pairs <= bank_limit(build);
+  thr::BuiltTables built = build_with_seed(bench, crowded, bench.table_seed);
+  for (size_t i = 0; i < crowded.rules.size(); ++i) {
+    const thr::RuleSpec& rule = crowded.rules[i];
+    if (rule.entry >= 0 && built.rule_entries[i] != static_cast<uint32_t>(rule.entry)) {
+      throw TestFailure("the table builder put rule " + std::to_string(rule.rule_id) + " in entry " +
+                        std::to_string(built.rule_entries[i]) + ", not in its forced entry " +
+                        std::to_string(rule.entry));
+    }
+  }
+  std::vector<size_t> load = one_byte_bank_load(bench, crowded, built);
+  report_bank_load(bench, runs.tables, load, false);
+  bench.check(forced_pairs == kSameBankPairs && load[kCrowdedBank] >= forced_pairs,
+              runs.tables + ": bank " + std::to_string(kCrowdedBank) + " holds " +
+                  std::to_string(load[kCrowdedBank]) + " one-byte pairs, so the forced placement does not crowd it");
+  RunResult slowest{"", {}};
+  double slowest_rate = 2.0;
+  for (const RunResult& result : full_rate_runs(bench, crowded, built.image, runs)) {
+    if (result.figures.rate() < slowest_rate) {
+      slowest_rate = result.figures.rate();
+      slowest = result;
+    }
+  }
+  figure(bench, "slowest run of the forced placement, " +
+                    std::string(runs.rate_required ? "required" : "reported only") + " with " +
+                    std::to_string(forced_pairs) + " one-byte pairs in one bank against a bank limit of " +
+                    std::to_string(bank_limit(build)) + ": " + slowest.name + ", " +
+                    fixed(slowest_rate, 3) + " beats per cycle, " + std::to_string(slowest.figures.stalls) +
+                    " stall cycles in " + std::to_string(slowest.figures.beats) + " beats, " + table_timer.text());
 }
 
 // Every context missing: flows touched in the same order pass after pass, twice as many as the cache holds
@@ -370,7 +470,7 @@ void context_miss_runs(Bench& bench) {
     figure(bench, pass.name + ": " + std::to_string(misses) + " cache misses and " + std::to_string(hits) +
                       " hits over " + std::to_string(pass.flows) + " segments");
     if (!pass.measured) continue;
-    judge_run(bench, pass.name, figures);
+    judge_run(bench, pass.name, figures, true);
     bench.check(hits == 0 && misses == pass.flows,
                 pass.name + ": " + std::to_string(hits) + " hits and " + std::to_string(misses) +
                     " misses, so not every context missed");
