@@ -27,7 +27,7 @@ registers 1 1
 register_header 138 21
 table_access 18 6
 generation 4 2
-swap_traffic 4 2
+swap_traffic 12 4
 swap_straddle 4 1
 parser_cases 3 2
 random_flags 14 19
@@ -40,9 +40,10 @@ throughput_64 1 1
 jumbo_then_small 1 1
 latency_64 1 1
 rules_basic 20 7
+rules_placed 5 1
 perf_full_tables 129 22
 perf_short_bytes 19 10
-perf_short_bytes_tables 167 21
+perf_short_bytes_tables 209 24
 perf_context_miss 15 5
 perf_bloom_rate 9 12
 perf_all_hits 54 13
