@@ -619,6 +619,44 @@ and match records of its packets unspecified. The model then marks every packet 
 bank (``PacketResult.duplicate_ids``), and the correlator testbench fails if its tables
 give any packet that mark.
 
+Rules placed in entries
+^^^^^^^^^^^^^^^^^^^^^^^
+
+The rule compiler may put any rule in any rule-table entry. A rule-list column names an
+entry, and a fired entry reports the rule ID in its W0. The tests below place rules by
+hand (``RuleSpec.entry``) so that entry order and ID order disagree.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Checks
+   * - Top-level ``rules_placed``
+     - Twelve rules of one to three strings sit in entries in the opposite order of
+       their IDs, entries 0 and the last among them, and two more are placed by the
+       table builder. A second table has two entries in different banks that hold one
+       ID, beside a lower and a higher ID, and two entries in one bank that hold the
+       highest ID. Each packet holds a random choice of eight strings. Verdicts and match records are compared with the model, and the
+       model's rules and verdict with the rules decoded from the image. The test fails
+       when fewer than 10 packets have three lowest IDs other than those of their three
+       lowest fired entries, when fewer than 20 report the ID of the two banks twice or
+       fewer than 5 that of the one bank, and when no verdict holds an ID twice
+   * - Top-level ``swap_traffic``
+     - Its last rounds load the same rules in three placements, the table builder's,
+       the same mirrored so that every rule moves to another scoreboard bank, and each
+       rule in the entry of its own ID. The test swaps from one to the next six times
+       while packets of the old placement are inside. Every packet is compared with the
+       model under its own generation, and every placement must fire rules
+   * - Top-level ``table_access``
+     - Every rule entry is written with a nonzero rule ID and read back, and the ID
+       must be among the bits that the model keeps. A rule entry with every bit of W0
+       set reads back the model's readable bits, with the highest rule ID
+   * - Top-level ``register_header``
+     - A rule with ID 11 is forced into entry 1,001. Its W0 and both rule-list columns
+       are built through the macros of ``sw/thr_regs.h`` and compared with the table
+       builder's words
+
 Short events at line rate
 ^^^^^^^^^^^^^^^^^^^^^^^^^
 
@@ -639,8 +677,17 @@ rule-list banks, four, four and 16 in the small build. Three tests measure this 
   testbench prints the rule-list words and scoreboard updates it sustains per cycle.
   These capacity figures are reported and not checked.
 
-The rate at 128-byte frames depends on how the table spreads its rule IDs over the
-scoreboard banks (see Known gaps).
+``perf_short_bytes_tables`` loads one-byte tables of random rules, six in the large
+build and two in the small one on random rule IDs, then one whose one-byte (rule, slot)
+pairs crowd 19 rule IDs of one residue mod 32 and one mod 64. The table builder places
+every rule, and the test prints the busiest scoreboard bank of each placement. It fails
+when that bank holds more than (P - 4) / banks rounded down, plus 4, of the P one-byte
+pairs, the bound of the interface specification, section Performance. Each table must
+keep one beat a cycle at 64, 128, 192, 256, 512, 1,514 and 9,000-byte frames. A last
+table forces the rules of the mod-64 residue into bank 16, so that the bank holds 19
+one-byte pairs. Its verdicts and match records must be exact. Its rate is required only
+in the small build, whose bank limit is 26 pairs, and reported in the large build, whose
+limit is 13.
 
 Figures of this release
 ^^^^^^^^^^^^^^^^^^^^^^^
@@ -665,6 +712,17 @@ listed in ``dv/tests/known_failures.txt``.
      - 1.000 each
      - 1.000 each
      - 1, ``make test-top``, ``perf_full_tables``
+   * - One-byte tables as the table builder places them, eight (small build four)
+       with two of crowded rule IDs, 64 to 9,000-byte frames, beats per cycle
+     - 1.000 each, at most 4 one-byte pairs a bank
+     - 1.000 each, at most 4 pairs a bank
+     - 1, ``make test-top``, ``perf_short_bytes_tables``
+   * - The crowded mod-64 rules forced into one bank (19 one-byte pairs), 64 to
+       9,000-byte frames, beats per cycle
+     - 0.888 and 0.927 at 192 and 256 bytes, 1.000 at the others, reported only
+     - 1.000 each
+     - 1 within the bank limit (small build only), ``make test-top``,
+       ``perf_short_bytes_tables``
    * - 64-byte frame, first ingress beat to last egress beat
      - 43 cycles
      - 47 cycles
@@ -822,6 +880,12 @@ title that ``make test-flow`` prints for them.
      - ``make test-correlator``, top-level ``rules_basic``
      - ``c_strings_overlapping``, ``c_string_repeated_in_beat``,
        ``c_verdict_overflow``
+   * - A rule-list column names a rule-table entry, and a fired entry reports the rule
+       ID it holds in its match record and among the verdict's three lowest IDs. An ID
+       that two fired entries hold is reported and counted twice
+     - Top-level ``rules_placed``, ``swap_traffic`` (same rules placed differently),
+       ``table_access``, ``register_header``
+     - None
    * - Tables load through the indirect access into the shadow bank while traffic runs,
        and refused commands change nothing
      - Top-level ``table_access`` (19 words, selector 0x40 refused), ``swap_traffic``,
@@ -860,7 +924,8 @@ title that ``make test-flow`` prints for them.
    * - A beat every cycle for 64 to 9,000-byte frames
      - Top-level ``throughput_64``, ``jumbo_then_small``, ``perf_full_tables``,
        ``perf_short_bytes``, ``perf_short_bytes_tables`` (one-byte tables on random and
-       crowded rule IDs), the correlator testbench's one-byte sweep, unit throughput
+       crowded rule IDs, placed by the table builder), the correlator testbench's
+       one-byte sweep, unit throughput
        figures of ``make test-parser``,
        ``test-flow``, ``test-matcher`` and ``test-correlator``
      - None, the tests measure the rate
@@ -1589,13 +1654,12 @@ Known gaps
   figures under Coverage, except the unit-test figures of this release's CI check, are
   of the RTL before the correlator sizing change. ``make gate`` passed on the small build
   of the release before this one.
-- The line rate of a one-byte short table depends on how its rule-table entries spread
-  over the scoreboard banks (entry mod 64, small build mod 32). ``make test-tables``
-  checks the table builder's bank loads, but only ``perf_short_bytes_tables`` and the
-  correlator testbench's sweep measure the rate, on a few random tables and two
-  crowded ones at seed 1, so a table beyond those can still fall below one beat a
-  cycle within the bank limit of the specification. The correlator testbench's known misses are
-  listed in ``dv/correlator/known_misses.txt`` for seed 1 only.
+- The line rate of a one-byte short table depends on how its rules are placed in the
+  scoreboard banks. ``perf_short_bytes_tables`` measures the table builder's placement
+  of a few random tables and two with crowded rule IDs at seed 1, and the correlator
+  testbench's sweep measures more, so a table beyond those can still fall below one
+  beat a cycle within the bank limit of the specification. The correlator testbench's
+  known misses are listed in ``dv/correlator/known_misses.txt`` for seed 1 only.
 - The correlator testbench counts an assertion failure as a failed check and carries on,
   so that one fault does not hide the later tests. The other benches stop at the first
   assertion failure.
