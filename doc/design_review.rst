@@ -899,3 +899,97 @@ B3.
      - Figures only
      - Corrected before the RTL was written.
      - ``make synth`` of the correlator (README, section Synthesis).
+
+Review of rule placement
+------------------------
+
+N3 left one-byte line rate to the rule IDs, because the scoreboard bank was fixed by the
+rule ID, and IDs that share a residue crowd one bank whatever the bank count. The rule
+table was therefore made a table of entries that the rule compiler fills, each holding
+the rule ID it reports, so that the compiler places rules by bank load. That change was
+reviewed before its RTL was written, from the requirements and the changed plan alone.
+Findings are numbered P1 to P9.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 10 30 26
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - P1. A table with the average of 3.27 pairs a string that puts 900 of its pairs
+       on the 64 one-byte strings averages 14.1 a bank, so no placement keeps every
+       bank within 13. The greedy placement guarantees 13 only up to 643 one-byte
+       pairs, and the plan left the small build's limit and the order of tied rules
+       open.
+     - Throughput
+     - The specification gives the condition (643 pairs, small build 739, none above
+       832), the small build's limit of 26 pairs and the order of tied rules
+       (ascending rule ID). A table beyond the limit runs below line rate by
+       backpressure and loses no update.
+     - ``make test-tables`` (the builder against an independent greedy and the bound),
+       top-level ``perf_short_bytes_tables`` (bound checked on every table, 19 pairs
+       forced into one bank with exact verdicts).
+   * - P2. At 13 pairs a bank needs 5.77 updates on average in the six cycles of a
+       192-byte frame, and a binomial count exceeds six in a third of the frames, so 13
+       holds only if the queues ahead of the bank absorb the excess.
+     - Throughput
+     - The limit is the one the RTL meets with its own queues. The correlator testbench
+       loads one bank with 13 (small build 26) one-byte pairs and requires it to keep
+       pace with the short events at 160 to 208-byte frames. With every transfer full
+       the large build's loaded bank runs 0.954 and 0.971 beats per cycle at 160 and
+       192 bytes, reported and not checked. The placed one-byte table of the targets
+       holds at most 7 (small build 5) pairs a bank.
+     - ``make test-correlator``, "line rate, one scoreboard bank at 13 one-byte pairs".
+   * - P3. The plan gave 207 pairs and a bound of 8. 64 strings at 3.27 pairs are 209
+       pairs, and the bound is 7 (small build 52 pairs and 5).
+     - Figures only
+     - Corrected before the RTL was written.
+     - ``make test-tables``.
+   * - P4. Entries 5 and 70 both hold rule ID 9 and both fire. The plan left the
+       records and verdict unspecified, although the datapath gives two records, a
+       count of 2 and 9 twice among the three lowest.
+     - Unspecified
+     - Each fired entry is one fired rule, so such an ID is reported and counted once
+       for each entry.
+     - Top-level ``rules_placed`` (one ID in two banks and in one bank), the model
+       test, and the cover point ``c_verdict_rule_repeated``.
+   * - P5. The bank that reports a rule now follows its entry, so the order of a
+       packet's records depends on the placement.
+     - Unspecified
+     - None. The order of records within a packet was already free, and the testbench
+       compares a packet's records as a multiset.
+     - Top-level ``swap_traffic``, whose last rounds load the same rules in three
+       placements.
+   * - P6. 256 rules where string s is named by rules s, s + 64, s + 128 and s + 192.
+       Placing by load alone puts all four in bank s, one column, so every one-byte list
+       takes four words instead of one.
+     - Throughput and list size
+     - Among the banks of least load, the builder prefers the column that holds the
+       fewest entries of the rule's strings.
+     - ``make test-tables``, the 256-rule case (one word a list) and list words
+       against the shortest the placement allows on every table.
+   * - P7. A column field of 1,024 in column 1 names entry 4,097, and the W0 bits above
+       the rule ID had no stated behaviour.
+     - Unspecified
+     - The column field is the entry number shifted right by two, [12:3] (small build
+       [10:3]). Higher bits and the W0 bits above the ID are not stored and read as
+       zero.
+     - Top-level ``table_access`` (W0 of all ones reads back the model's readable
+       bits).
+   * - P8. A swap while a crowded bank still holds the updates of an old packet, then
+       a write that changes an old entry's rule ID before the entry fires.
+     - None
+     - None. ``GEN_STATUS.PENDING`` refuses every table command until every packet of
+       the old generation has left egress, which is after its verdict and records.
+     - Top-level ``generation`` and ``swap_traffic``.
+   * - P9. The rule ID widens the entry from 125 to 137 bits (small build 133), so each
+       bank's rule table takes three macros instead of two, 64 (small build 32) more.
+       One table of entry to rule ID would take about 13.
+     - Cost
+     - Kept in the banks, because one table would need its own table port and a lookup
+       ahead of the three-lowest compare in the verdict builder, with no new path
+       between units in the chosen design.
+     - ``make synth`` of the rule group block (README, section Blocks of the large
+       units).
