@@ -858,8 +858,9 @@ B3.
      - The large build has 64 scoreboard banks, 16 per column group. The small build
        keeps 32. The specification states the limit of 13 pairs a bank.
      - Top-level ``perf_short_bytes_tables`` (eight tables in the large build, four in
-       the small one, every frame length). Its table with 19 pairs on one residue mod
-       64 still misses and is listed as a known failure.
+       the small one, every frame length). Rule IDs that crowd one residue still
+       crowd one bank under this fix, and the placement of rules (P1 to P9) removed
+       that dependence.
    * - N4. ``syn/thr_top.sdc`` gave the minimum input delay as the slow corner's 70 ps
        clock-to-output, and ``make pnr`` used it at the fast corner too, where the flop
        gives 34 to 37 ps. Every input-to-register hold check at BC was credited with
@@ -890,10 +891,10 @@ B3.
        one full table in 2,500 (8 of 20,000 tables drawn as full tables), and 15 pairs
        need 1.11 updates a cycle at 192-byte frames.
      - Throughput
-     - The specification states the limit of 13 pairs a bank.
-     - The correlator testbench's sweep, whose random tables reach 13 pairs on one bank
-       (random 2, checked) and 15 (random 14, reported and not checked), and top-level
-       ``perf_short_bytes_tables`` with crowded rule IDs.
+     - The specification states the limit of 13 pairs a bank, and rules are now placed
+       in banks by load (P1 to P9), so a full table's rule IDs no longer decide it.
+     - The correlator testbench's sweep and its run with one bank at the limit, and
+       top-level ``perf_short_bytes_tables`` with crowded rule IDs.
    * - B3. The plan's cost figures counted 1,024 finished flags instead of 512 and
        described each old bank as two rows of four macros instead of two rows of two.
      - Figures only
