@@ -57,8 +57,9 @@ named test loads it full.
 | Back-to-back 64-byte frames, flow tracking off, no rules | 1.000 | 1.000 | 1 | `make test-top`, `throughput_64`, and `make test-parser`, `rate-64` |
 | Full tables, 512 (128) flows, 64, 128, 256, 512, 1,514, 9,000-byte and random frames | 1.000 each | 1.000 each | 1 | `make test-top`, `perf_full_tables` |
 | One-byte short table, 64, 128, 256, 512, 1,514, 9,000-byte and random frames | 1.000 each | 1.000 each | 1 | `make test-top`, `perf_short_bytes` |
-| One-byte short tables of 334 (83) rules on rule IDs drawn at random, six (two) tables, 64, 128, 192, 256, 512, 1,514 and 9,000-byte frames | 1.000 each | 1.000 each | 1 | `make test-top`, `perf_short_bytes_tables` |
-| One-byte short tables with 19 (rule, slot) pairs on one rule ID residue mod 32, then mod 64, same frames | 0.992 at 256 bytes, then 0.893 and 0.909 at 192 and 256 bytes, missed, see Known issues, 1.000 at the other lengths | 1.000 each | 1 | `make test-top`, `perf_short_bytes_tables` |
+| One-byte short tables of 334 (83) rules of random rule IDs, placed in entries by the table builder, six (two) tables, 64, 128, 192, 256, 512, 1,514 and 9,000-byte frames | 1.000 each | 1.000 each | 1 | `make test-top`, `perf_short_bytes_tables` |
+| One-byte short tables with 19 (rule, slot) pairs on rule IDs of one residue mod 32, then mod 64, placed by the table builder (at most 4 one-byte pairs a bank), same frames | 1.000 each | 1.000 each | 1 | `make test-top`, `perf_short_bytes_tables` |
+| The mod-64 table with those 19 pairs forced into one scoreboard bank, above the large build's limit of 13 and within the small build's 26, same frames | 0.888 and 0.927 at 192 and 256 bytes, 1.000 at the others, reported | 1.000 each | exact verdicts, and 1 in the small build | `make test-top`, `perf_short_bytes_tables` |
 | Every context missing at 100-cycle latency, 256-byte and random 256 to 9,000-byte frames | 1.000, 1.000 | 1.000, 1.000 | 1 | `make test-top`, `perf_context_miss` |
 | Ingress stall cycles, one 9,000-byte frame then 200 64-byte frames | 0 | 0 | 0 | `make test-top`, `jumbo_then_small` |
 | Header records per cycle, classifier, and flow manager with 512 (128) flows hitting | 0.500, 0.500 | 0.500, 0.501 | 0.5 | `make test-classifier`, "full rate", and `make test-flow`, "throughput, every flow hitting, 64-byte frames" |
@@ -84,7 +85,7 @@ named test loads it full.
 | Flow context manager | CRC-32 flow hash, fully associative context cache with a pipelined CAM and clock replacement, read slots with out-of-order returns, write-back buffer, the eight-row sequence table and one commit point per packet, read and write errors |
 | Window matcher | Carried tail restored from the cache with forwarding of pending tail writes, short comparator whose entries carry their rule lists, with any eight (four) events of a packet a transfer, three Bloom classes with four H3 hashes on tables replicated per offset, tail hit vector, candidate builder that sends each class's candidates in rising start position |
 | Candidate queue and verifier lanes | 64-deep lane-wide queue, lanes with their own displacement tables and signature stores of 256 (64) five-entry buckets per class, each entry with its string's bounds and rule list, chains of up to eight buckets, a registered access per store slice, merge back to dispatch order with five event slots per lane |
-| Rule correlator | Event filter on every lane's events each cycle against the bounds they carry, 16 (8) expanders over 32 (16) rule-list banks, 64 (32) rule-table and scoreboard banks with slot windows and the class check, each scoreboard bank moving to the next packet on its own, verdict builder and match stream |
+| Rule correlator | Event filter on every lane's events each cycle against the bounds they carry, 16 (8) expanders over 32 (16) rule-list banks, 64 (32) rule-table and scoreboard banks whose entries the rule compiler places and which hold the rule IDs they report, with slot windows and the class check, each scoreboard bank moving to the next packet on its own, verdict builder and match stream |
 | Packet buffer and egress | Frames released in order with the verdict on the last beat |
 | Control | AXI4-Lite registers, indirect table access, generation swap with the pending rule, sticky errors, counter snapshots |
 
@@ -412,7 +413,7 @@ tables are flops (about 5,000).
 
 **Correlator rule group** (`correlator_rules_block`). The run holds column 0 of the four
 rule groups: the 32 (16) lane queues with their packet tags, the bank pick, and 16 (8)
-rule-table and scoreboard banks with their fire FIFOs and packet totals. The other columns differ only in the column number of the rule ID.
+rule-table and scoreboard banks with their fire FIFOs and packet totals. The other columns are the same module.
 The wrapper registers the rule-table read (enable, bank and address), which the
 correlator decodes from its latched table command and which reaches the read ports of the
 rule tables. The run leaves out the short-event queues, the event filter, the walker with
@@ -461,17 +462,16 @@ large build and the other three units have not been run at gate level.
 
 ## Known issues
 
-- The rule correlator keeps rule r in scoreboard bank r mod 64 (small build r mod 32),
-  and a bank takes one update a cycle. With a one-byte short table the large build
-  keeps line rate only while no bank holds more than 13 (rule, slot) pairs that name
-  one-byte strings (interface specification, section Performance). Rule IDs that crowd
-  one residue miss it. In `perf_short_bytes_tables`, 19 pairs on one residue mod 32 run
-  256-byte frames at 0.992 beats per cycle, and 19 on one residue mod 64 run 192 and
-  256-byte frames at 0.893 and 0.909. With every such rule in one bank a 256-byte frame
-  would take about 118 cycles, a figure worked out from the bank's rate and not
-  measured. No fixed map of rule IDs to banks avoids this. Placing rules in banks from
-  software would, and it needs a change of the table format (Design review, section
-  Reset, bank load and input hold, N3 and B2).
+- A scoreboard bank takes one (entry, slot) update a cycle, so a one-byte short table
+  keeps line rate only while no bank holds more than 13 (small build 26) pairs that name
+  one-byte strings. The rule compiler must place rules to meet it (interface
+  specification, section Performance), and a table of more than 832 such pairs cannot.
+  The correlator testbench's run with one bank at that limit keeps pace with the short
+  events as the matcher sends them, but with every transfer full the large build's bank
+  runs 0.954 and 0.971 beats per cycle at 160 and 192-byte frames (`make
+  test-correlator`, reported and not checked), so the limit has little margin. Forced
+  into one bank, 19 pairs run 0.888 and 0.927 beats per cycle at 192 and 256 bytes in
+  `perf_short_bytes_tables` (large build).
 - In the correlator testbench's sweep of 20 random one-byte tables (`make
   test-correlator`, seed 1), four tables within the bank limit fall below one beat a
   cycle and behind the short stream in the large build: random 6 at 128 to 512-byte
@@ -556,10 +556,9 @@ large build and the other three units have not been run at gate level.
   the leading-ones count of the correlator's short queue and walker
   (`thr_correlator_short.sv` and `thr_correlator_walker.sv`), the RAM wrappers' shape
   pick, the classifier's compare modules, and the staged write with a direct path in the
-  egress and the parser, and the reset-history register of the control unit's and the
-  classifier's assertions. They were not folded, so that the figures of this release
-  stay those of its measured RTL. A few set-up blocks of the new model, table-builder,
-  verifier and top-level tests repeat each other as well.
+  egress and the parser. They were not folded, so that the synthesized logic stays that
+  of the measured RTL. A few set-up blocks of the model, table-builder and top-level
+  tests repeat each other as well.
 - The pipeline Murphi model runs at a reduced size. Flow context protocol lists what it
   leaves out.
 - Yosys's check pass does not finish on the flattened design in CI time, so `elab`
