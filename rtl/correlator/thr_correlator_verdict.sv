@@ -36,55 +36,62 @@ module thr_correlator_verdict
   localparam int VERDICT_DEPTH = 4;
   localparam int VERDICT_COUNT_W = $clog2(VERDICT_DEPTH + 1);
 
-  logic                             class_valid;
-  logic       [    HDR_CLASSES-1:0] class_head;
-  logic       [  CLASS_COUNT_W-1:0] class_count;
-  logic                             class_known;
-  logic       [  MATCH_COUNT_W-1:0] match_count;
-  logic                             match_ready;
-  logic                             match_valid;
-  logic                             match_push;
-  match_rec_t                       match_in;
-  logic       [VERDICT_COUNT_W-1:0] verdict_count;
-  logic                             verdict_ready;
-  logic                             verdict_push;
-  verdict_t                         verdict_in;
+  logic                                            class_valid;
+  logic       [    HDR_CLASSES-1:0]                class_head;
+  logic       [  CLASS_COUNT_W-1:0]                class_count;
+  logic                                            class_take;
+  logic                                            front_valid_r;
+  logic       [    HDR_CLASSES-1:0]                front_class_r;
+  logic       [  MATCH_COUNT_W-1:0]                match_count;
+  logic                                            match_ready;
+  logic                                            match_valid;
+  logic                                            match_push;
+  match_rec_t                                      match_in;
+  logic       [VERDICT_COUNT_W-1:0]                verdict_count;
+  logic                                            verdict_ready;
+  logic                                            verdict_push;
+  verdict_t                                        verdict_in;
 
-  logic       [      SUB_BANKS-1:0] fire_heads;
-  logic       [   RULE_COLUMNS-1:0] group_valid;
-  fire_t      [   RULE_COLUMNS-1:0] group_item;
-  logic       [      SUB_BANKS-1:0] group_pick;
-  logic       [      SUB_BANKS-1:0] consumed_r;
-  logic       [      SUB_BANKS-1:0] consumed_nxt;
-  logic                             all_markers;
-  logic                             load_group;
-  logic                             close;
+  logic       [      SUB_BANKS-1:0]                head_rule_r;
+  logic       [      SUB_BANKS-1:0]                head_rule_nxt;
+  logic       [      SUB_BANKS-1:0]                head_marker_r;
+  logic       [      SUB_BANKS-1:0]                head_marker_nxt;
+  logic       [      SUB_BANKS-1:0][RULE_ID_W-1:0] head_id_r;
+  logic       [      SUB_BANKS-1:0]                head_load;
+  logic       [      SUB_BANKS-1:0]                class_match;
+  logic       [    HDR_CLASSES-1:0]                load_class;
+  logic       [      SUB_BANKS-1:0]                at_marker;
+  logic       [   RULE_COLUMNS-1:0]                group_valid;
+  logic       [   RULE_COLUMNS-1:0][RULE_ID_W-1:0] group_rule;
+  logic       [      SUB_BANKS-1:0]                group_pick;
+  logic       [      SUB_BANKS-1:0]                taken;
+  logic                                            load_group;
+  logic                                            close;
 
-  logic                             c1_close_r;
-  logic       [   RULE_COLUMNS-1:0] c1_pending_r;
-  logic       [   RULE_COLUMNS-1:0] c1_pending_nxt;
-  fire_t      [   RULE_COLUMNS-1:0] c1_item_r;
-  logic       [   RULE_COLUMNS-1:0] c1_matched;
-  logic       [   RULE_COLUMNS-1:0] c1_first;
-  logic       [   RULE_COLUMNS-1:0] c1_below0;
-  logic       [   RULE_COLUMNS-1:0] c1_below1;
-  logic       [   RULE_COLUMNS-1:0] c1_below2;
-  logic                             c1_match;
-  logic       [      RULE_ID_W-1:0] c1_rule;
-  logic                             c1_free;
+  logic                                            c1_close_r;
+  logic       [   RULE_COLUMNS-1:0]                c1_pending_r;
+  logic       [   RULE_COLUMNS-1:0]                c1_pending_nxt;
+  logic       [   RULE_COLUMNS-1:0][RULE_ID_W-1:0] c1_rule_r;
+  logic       [   RULE_COLUMNS-1:0]                c1_first;
+  logic       [   RULE_COLUMNS-1:0]                c1_below0;
+  logic       [   RULE_COLUMNS-1:0]                c1_below1;
+  logic       [   RULE_COLUMNS-1:0]                c1_below2;
+  logic                                            c1_match;
+  logic       [      RULE_ID_W-1:0]                c1_rule;
+  logic                                            c1_free;
 
-  logic       [   RULE_COUNT_W-1:0] count_r;
-  logic       [      RULE_ID_W-1:0] lowest0_r;
-  logic       [      RULE_ID_W-1:0] lowest1_r;
-  logic       [      RULE_ID_W-1:0] lowest2_r;
-  logic       [   RULE_COUNT_W-1:0] count_nxt;
-  logic       [      RULE_ID_W-1:0] lowest0_nxt;
-  logic       [      RULE_ID_W-1:0] lowest1_nxt;
-  logic       [      RULE_ID_W-1:0] lowest2_nxt;
-  logic                             closing;
-  logic       [      PKT_NUM_W-1:0] pkt_num_r;
+  logic       [   RULE_COUNT_W-1:0]                count_r;
+  logic       [      RULE_ID_W-1:0]                lowest0_r;
+  logic       [      RULE_ID_W-1:0]                lowest1_r;
+  logic       [      RULE_ID_W-1:0]                lowest2_r;
+  logic       [   RULE_COUNT_W-1:0]                count_nxt;
+  logic       [      RULE_ID_W-1:0]                lowest0_nxt;
+  logic       [      RULE_ID_W-1:0]                lowest1_nxt;
+  logic       [      RULE_ID_W-1:0]                lowest2_nxt;
+  logic                                            closing;
+  logic       [      PKT_NUM_W-1:0]                pkt_num_r;
 
-  // Class vectors a little ahead of the packet being closed
+  // Class vectors of the packets after the one at the bank heads
   thr_fifo #(
       .DEPTH(CLASS_DEPTH),
       .WIDTH(HDR_CLASSES)
@@ -95,89 +102,129 @@ module thr_correlator_verdict
       .o_ready(o_class_ready),
       .i_data (i_class_vec),
       .o_valid(class_valid),
-      .i_ready(closing),
+      .i_ready(class_take),
       .o_data (class_head),
       .o_count(class_count)
   );
 
-  // The packet of a new item needs its own vector, the second one while a close is in flight
-  assign class_known = closing ? class_count >= CLASS_COUNT_W'(2) : class_valid;
+  // Hold the vector of the packet at the bank heads, and move to the next one at the close
+  assign class_take = class_valid && (close || !front_valid_r);
 
-  // Pick the lowest bank with a completed rule in each column of banks c, c + 4, and so on
-  always_comb begin
-    logic [RULE_COLUMNS-1:0] seen;
-    seen        = '0;
-    all_markers = 1'b1;
-    group_item  = '0;
-    for (int sub = 0; sub < SUB_BANKS; sub++) begin
-      fire_heads[sub] = i_fire_valid[sub] && i_fire[sub].valid && !consumed_r[sub];
-      group_pick[sub] = fire_heads[sub] && !seen[sub % RULE_COLUMNS];
-      seen[sub % RULE_COLUMNS] = seen[sub % RULE_COLUMNS] || fire_heads[sub];
-      if (group_pick[sub]) begin
-        group_item[sub % RULE_COLUMNS] = group_item[sub % RULE_COLUMNS] | i_fire[sub];
-      end
-    end
-    group_valid = seen;
-
-    for (int sub = 0; sub < SUB_BANKS; sub++) begin
-      if (!(i_fire_valid[sub] && i_fire[sub].marker && (!fire_heads[sub] || group_pick[sub]))) begin
-        all_markers = 1'b0;
-      end
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      front_valid_r <= 1'b0;
+    end else if (close || !front_valid_r) begin
+      front_valid_r <= class_valid;
     end
   end
 
-  // Check the class of each rule, then report the lowest matching slot each cycle. Every
-  // slot is compared with the three lowest rules meanwhile, so the counter only selects.
+  always_ff @(posedge i_clk) begin
+    if (class_take) begin
+      front_class_r <= class_head;
+    end
+  end
+
+  // Pick the lowest bank holding a rule in each column of banks c, c + 4, and so on
+  always_comb begin
+    logic [RULE_COLUMNS-1:0] seen;
+    seen       = '0;
+    group_rule = '0;
+    for (int sub = 0; sub < SUB_BANKS; sub++) begin
+      group_pick[sub] = head_rule_r[sub] && !seen[sub%RULE_COLUMNS];
+      seen[sub%RULE_COLUMNS] = seen[sub%RULE_COLUMNS] || head_rule_r[sub];
+      if (group_pick[sub]) begin
+        group_rule[sub%RULE_COLUMNS] = group_rule[sub%RULE_COLUMNS] | head_id_r[sub];
+      end
+    end
+    group_valid = seen;
+  end
+
+  // Report the lowest pending slot each cycle. Every slot is compared with the three
+  // lowest rules meanwhile, so the counter only selects.
   always_comb begin
     logic found;
     found    = 1'b0;
     c1_rule  = '0;
     c1_first = '0;
     for (int slot = 0; slot < RULE_COLUMNS; slot++) begin
-      c1_below0[slot]  = c1_item_r[slot].rule < lowest0_r;
-      c1_below1[slot]  = c1_item_r[slot].rule < lowest1_r;
-      c1_below2[slot]  = c1_item_r[slot].rule < lowest2_r;
-      c1_matched[slot] = c1_pending_r[slot] && class_head[c1_item_r[slot].header_class];
-      c1_first[slot]   = c1_matched[slot] && !found;
-      found            = found || c1_matched[slot];
+      c1_below0[slot] = c1_rule_r[slot] < lowest0_r;
+      c1_below1[slot] = c1_rule_r[slot] < lowest1_r;
+      c1_below2[slot] = c1_rule_r[slot] < lowest2_r;
+      c1_first[slot]  = c1_pending_r[slot] && !found;
+      found           = found || c1_pending_r[slot];
       if (c1_first[slot]) begin
-        c1_rule = c1_rule | c1_item_r[slot].rule;
+        c1_rule = c1_rule | c1_rule_r[slot];
       end
     end
     c1_match       = found && match_ready;
-    c1_pending_nxt = c1_match ? c1_matched & ~c1_first : c1_matched;
+    c1_pending_nxt = c1_match ? c1_pending_r & ~c1_first : c1_pending_r;
   end
 
-  // The close waits in stage 1 until the rules taken with it are reported
+  // A group loads as stage 1 empties. The close only needs every bank at its marker, so
+  // it can come with the last group, and the verdict waits in stage 1 for its records.
   assign c1_free    = c1_pending_nxt == '0;
   assign closing    = c1_close_r && c1_free;
-  assign load_group = c1_free && fire_heads != '0 && class_known;
-  assign close = c1_free && all_markers && class_known
+  assign load_group = c1_free && head_rule_r != '0;
+  assign taken      = load_group ? group_pick : '0;
+
+  // Find the banks at their packet's marker
+  always_comb begin
+    for (int sub = 0; sub < SUB_BANKS; sub++) begin
+      at_marker[sub] = (!head_rule_r[sub] || taken[sub]) && (head_marker_r[sub]
+          || (i_fire_valid[sub] && i_fire[sub].marker && !i_fire[sub].valid));
+    end
+  end
+
+  assign close = front_valid_r && at_marker == '1 && (!c1_close_r || c1_free)
               && verdict_count <= VERDICT_COUNT_W'(VERDICT_DEPTH - 2);
 
-  // Pop a rule on its own, keep a rule followed by the marker until the close
+  // Look up each rule's class as it reaches its bank head, in the next packet's vector in
+  // the cycle of the close. A rule outside its packet's classes is dropped there, because
+  // such rules can outnumber the records and would each hold stage 1 for a cycle.
+  assign load_class = close ? class_head : front_class_r;
+
   always_comb begin
-    o_fire_ready = '0;
-    consumed_nxt = consumed_r;
-    if (close) begin
-      o_fire_ready = '1;
-      consumed_nxt = '0;
-    end else if (load_group) begin
-      for (int sub = 0; sub < SUB_BANKS; sub++) begin
-        if (group_pick[sub] && i_fire[sub].marker) begin
-          consumed_nxt[sub] = 1'b1;
-        end else if (group_pick[sub]) begin
-          o_fire_ready[sub] = 1'b1;
-        end
+    for (int sub = 0; sub < SUB_BANKS; sub++) begin
+      class_match[sub] = load_class[i_fire[sub].header_class];
+    end
+  end
+
+  // Fill each free bank head. A head holding the marker waits for the close and then
+  // takes the next packet's first item, if that packet's vector is known. A marker still
+  // in the FIFO at the close is popped there.
+  always_comb begin
+    for (int sub = 0; sub < SUB_BANKS; sub++) begin
+      if (head_marker_r[sub]) begin
+        o_fire_ready[sub] = close && class_valid;
+      end else begin
+        o_fire_ready[sub] = front_valid_r && (!head_rule_r[sub] || taken[sub]);
+      end
+      head_load[sub] = o_fire_ready[sub] && i_fire_valid[sub] && (head_marker_r[sub] || !close);
+      if (head_load[sub]) begin
+        head_rule_nxt[sub]   = i_fire[sub].valid && class_match[sub];
+        head_marker_nxt[sub] = i_fire[sub].marker;
+      end else begin
+        head_rule_nxt[sub]   = head_rule_r[sub] && !taken[sub];
+        head_marker_nxt[sub] = head_marker_r[sub] && !close;
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      consumed_r <= '0;
+      head_rule_r   <= '0;
+      head_marker_r <= '0;
     end else begin
-      consumed_r <= consumed_nxt;
+      head_rule_r   <= head_rule_nxt;
+      head_marker_r <= head_marker_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int sub = 0; sub < SUB_BANKS; sub++) begin
+      if (head_load[sub]) begin
+        head_id_r[sub] <= i_fire[sub].rule;
+      end
     end
   end
 
@@ -194,7 +241,7 @@ module thr_correlator_verdict
 
   always_ff @(posedge i_clk) begin
     if (load_group) begin
-      c1_item_r <= group_item;
+      c1_rule_r <= group_rule;
     end
   end
 
@@ -305,7 +352,7 @@ module thr_correlator_verdict
   // Hold the match stream quiet from the first cycle of reset
   assign o_match_axis_tvalid = match_valid && i_rst_n;
 
-  assign o_match_axis_tlast = 1'b1;
+  assign o_match_axis_tlast  = 1'b1;
 
   logic unused_ready;
   assign unused_ready = verdict_ready;
@@ -347,12 +394,62 @@ module thr_correlator_verdict
   a_count_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= RULE_COUNT_W'(RULES));
 
-  // A slot holds rules of its own column only, so no rule can wait in two slots
-  for (genvar slot = 0; slot < RULE_COLUMNS; slot++) begin : g_slot_checks
-    a_slot_column :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        c1_pending_r[slot] |-> c1_item_r[slot].rule[1:0] == 2'(slot));
+  logic [HDR_CLASSES-1:0] class_shadow_r[16];
+  int                     vectors_r;
+  int                     closes_r;
+  logic [RULES-1:0]       reported_r;
+  logic                   class_ok;
+
+  // Keep each packet's class vector from its arrival to its close, apart from the FIFO
+  // and the front register, and the rules reported in the packet being closed
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      vectors_r  <= 0;
+      closes_r   <= 0;
+      reported_r <= '0;
+    end else begin
+      if (i_class_valid && o_class_ready) begin
+        class_shadow_r[vectors_r%16] <= i_class_vec;
+        vectors_r <= vectors_r + 1;
+      end
+      if (close) begin
+        closes_r <= closes_r + 1;
+      end
+      if (closing) begin
+        reported_r <= '0;
+      end else if (c1_match) begin
+        reported_r[c1_rule] <= 1'b1;
+      end
+    end
   end
+
+  // A rule taken into a bank head belongs to the packet at the heads, or to the next one
+  // when it comes in the cycle of the close, and is kept exactly when that packet's
+  // vector has its class
+  always_comb begin
+    logic [HDR_CLASSES-1:0] vector;
+    int                     packet;
+    packet   = closes_r + int'(close);
+    vector   = class_shadow_r[packet%16];
+    class_ok = 1'b1;
+    for (int sub = 0; sub < SUB_BANKS; sub++) begin
+      if (head_load[sub] && i_fire[sub].valid
+          && (packet >= vectors_r || head_rule_nxt[sub] != vector[i_fire[sub].header_class])) begin
+        class_ok = 1'b0;
+      end
+    end
+  end
+
+  a_class_of_packet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) class_ok);
+  a_class_no_loss :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      vectors_r - closes_r == int'(class_count) + int'(front_valid_r));
+  a_head_until_close :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !close |-> (head_marker_r & o_fire_ready) == '0);
+  a_record_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) c1_match |-> !reported_r[c1_rule]);
 `endif
   // verilog_format: on
 
