@@ -1390,7 +1390,7 @@ it in ``egress-order_ram``, which runs past ten minutes beside the other CI chec
      - A read whose last beat is written while the other slot is open (step 8)
    * - ``correlator_match-cover``
      - cover, depth 10
-     - A record of the second packet and both watched records in order (step 6 each)
+     - A record of the second packet (step 8) and both watched records in order (step 9)
 
 The k-induction tasks use bitwuzla. They hold only with the invariants in
 ``thr_flow_lookup_inv.sv``, ``thr_flow_fill_inv.sv`` and ``thr_correlator_match_inv.sv``,

@@ -52,6 +52,11 @@ module thr_correlator_match_check
   logic       [FREE_BANKS-1:0]            held_first_r;
   logic       [FREE_BANKS-1:0]            held_second_r;
   logic                                   first_chosen_r;
+  logic       [     TAG_W-1:0]            first_tag_r;
+  logic       [     TAG_W-1:0]            pick_tag;
+  logic       [     TAG_W-1:0]            second_tag_r;
+  logic       [     TAG_W-1:0]            second_pick_tag;
+  logic                                   first_passed;
   logic                                   first_closed_r;
   logic                                   second_chosen_r;
   logic                                   first_out_r;
@@ -59,21 +64,25 @@ module thr_correlator_match_check
   logic                                   record_first;
   logic                                   record_second;
 
-  // Watch two rules, the second offered after the packet of the first has
-  // closed. Each is the lowest bank that starts a rule offer with i_watch set
+  // Watch two rules, the second offered once every bank has passed the packet of
+  // the first. Each is the lowest bank that starts a rule offer with i_watch set
   // while the watch is free, and it carries its mark in a high rule ID bit.
   always_comb begin
     logic first_taken;
     logic second_taken;
-    first_taken  = first_chosen_r;
-    second_taken = second_chosen_r || !first_closed_r;
+    first_taken     = first_chosen_r;
+    pick_tag        = '0;
+    second_pick_tag = '0;
+    second_taken    = second_chosen_r || !first_closed_r;
     for (int sub = 0; sub < FREE_BANKS; sub++) begin
       offer_start[sub] = !pending_r[sub] && i_fire_push[sub] && (i_fire_rule[sub] || !i_fire_marker[sub]);
-      first_pick[sub]  = offer_start[sub] && i_watch[sub] && !first_taken;
+      first_pick[sub] = offer_start[sub] && i_watch[sub] && !first_taken;
       second_pick[sub] = offer_start[sub] && i_watch[sub] && !second_taken;
-      first_taken      = first_taken || first_pick[sub];
-      second_taken     = second_taken || second_pick[sub];
-      first_mark[sub]  = pending_r[sub] ? held_first_r[sub] : first_pick[sub];
+      first_taken = first_taken || first_pick[sub];
+      second_taken = second_taken || second_pick[sub];
+      first_mark[sub] = pending_r[sub] ? held_first_r[sub] : first_pick[sub];
+      pick_tag = pick_tag | (first_pick[sub] ? tag_r[sub] : '0);
+      second_pick_tag = second_pick_tag | (second_pick[sub] ? tag_r[sub] : '0);
       second_mark[sub] = pending_r[sub] ? held_second_r[sub] : second_pick[sub];
     end
   end
@@ -127,6 +136,16 @@ module thr_correlator_match_check
   assign numbers_apart = !closed_r[PKT_NUM_W-1];
 
   assign close_seen    = fire_valid[0] && fire_ready[0] && fire[0].marker;
+
+  // Every bank has taken the marker of the first watched rule's packet
+  always_comb begin
+    first_passed = first_chosen_r;
+    for (int sub = 0; sub < FREE_BANKS; sub++) begin
+      if (tag_r[sub] == first_tag_r) begin
+        first_passed = 1'b0;
+      end
+    end
+  end
   assign record_first  = match_valid && record.rule_id[FIRST_BIT];
   assign record_second = match_valid && record.rule_id[SECOND_BIT];
 
@@ -143,6 +162,8 @@ module thr_correlator_match_check
       held_first_r    <= '0;
       held_second_r   <= '0;
       first_chosen_r  <= 1'b0;
+      first_tag_r     <= '0;
+      second_tag_r    <= '0;
       first_closed_r  <= 1'b0;
       second_chosen_r <= 1'b0;
       first_out_r     <= 1'b0;
@@ -167,9 +188,15 @@ module thr_correlator_match_check
       end
 
       // Follow the watched rules to the stream
-      first_chosen_r  <= first_chosen_r || first_pick != '0;
-      first_closed_r  <= first_closed_r || ((first_chosen_r || first_pick != '0) && close_seen);
+      first_chosen_r <= first_chosen_r || first_pick != '0;
+      if (first_pick != '0) begin
+        first_tag_r <= pick_tag;
+      end
+      first_closed_r  <= first_closed_r || first_passed;
       second_chosen_r <= second_chosen_r || second_pick != '0;
+      if (second_pick != '0) begin
+        second_tag_r <= second_pick_tag;
+      end
       if (i_match_ready) begin
         first_out_r  <= first_out_r || record_first;
         second_out_r <= second_out_r || record_second;

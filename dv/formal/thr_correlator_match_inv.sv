@@ -14,15 +14,17 @@ module thr_correlator_match_inv
     input logic i_clk,
     input logic i_checking,
 
-    input logic  [PKT_NUM_W-1:0] i_pkt_num,
-    input logic                  i_close,
-    input logic  [    SLOTS-1:0] i_pending,
-    input fire_t [    SLOTS-1:0] i_item,
-    input logic  [  MATCH_W-1:0] i_match_mem   [MATCH_DEPTH],
-    input logic  [    PTR_W-1:0] i_match_rd_ptr,
-    input logic  [    PTR_W-1:0] i_match_wr_ptr,
-    input logic  [  COUNT_W-1:0] i_match_count,
-    input logic  [SUB_BANKS-1:0] i_consumed,
+    input logic [PKT_NUM_W-1:0]                i_pkt_num,
+    input logic                                i_close,
+    input logic [    SLOTS-1:0]                i_pending,
+    input logic [    SLOTS-1:0][RULE_ID_W-1:0] i_rule,
+    input logic [SUB_BANKS-1:0]                i_head_rule,
+    input logic [SUB_BANKS-1:0]                i_head_marker,
+    input logic [SUB_BANKS-1:0][RULE_ID_W-1:0] i_head_id,
+    input logic [  MATCH_W-1:0]                i_match_mem   [MATCH_DEPTH],
+    input logic [    PTR_W-1:0]                i_match_rd_ptr,
+    input logic [    PTR_W-1:0]                i_match_wr_ptr,
+    input logic [  COUNT_W-1:0]                i_match_count,
 
     input logic [FREE_BANKS-1:0][TAG_W-1:0] i_tag,
     input logic                             i_seen,
@@ -35,6 +37,8 @@ module thr_correlator_match_inv
     input logic [FREE_BANKS-1:0]            i_held_first,
     input logic [FREE_BANKS-1:0]            i_held_second,
     input logic                             i_first_chosen,
+    input logic [     TAG_W-1:0]            i_first_tag,
+    input logic [     TAG_W-1:0]            i_second_tag,
     input logic                             i_first_closed,
     input logic                             i_second_chosen,
     input logic                             i_first_out,
@@ -45,12 +49,13 @@ module thr_correlator_match_inv
   localparam int SECOND_BIT = RULE_ID_W - 2;
 
   logic [TAG_W-1:0] current;
+  logic [TAG_W-1:0] front;
   logic             tags_ok;
   logic             items_ok;
   logic             records_ok;
   logic             records_sorted;
   logic             closed_ok;
-  logic             consumed_ok;
+  logic             heads_ok;
   logic             watch_ok;
   int               first_banks;
   int               second_banks;
@@ -60,18 +65,29 @@ module thr_correlator_match_inv
   int               second_stage;
   int               first_place;
   int               second_place;
-  logic             first_unconsumed;
-  logic             second_unconsumed;
+  int               first_heads;
+  int               second_heads;
   logic             both_marks;
 
   assign current = i_pkt_num[TAG_W-1:0];
+  assign front   = current + TAG_W'(i_close);
 
-  // Bank tags follow the closes
+  // Bank tags follow the closes, one ahead where the head holds the marker
   always_comb begin
     tags_ok = 1'b1;
     for (int sub = 0; sub < FREE_BANKS; sub++) begin
-      if (i_tag[sub] != current + TAG_W'(i_close)) begin
+      if (i_tag[sub] != front + TAG_W'(i_head_marker[sub])) begin
         tags_ok = 1'b0;
+      end
+    end
+  end
+
+  // Bank heads hold rules of the packet at the heads, and the empty banks none
+  always_comb begin
+    heads_ok = 1'b1;
+    for (int sub = 0; sub < SUB_BANKS; sub++) begin
+      if (i_head_rule[sub] && (sub >= FREE_BANKS || i_head_id[sub][TAG_W-1:0] != front)) begin
+        heads_ok = 1'b0;
       end
     end
   end
@@ -80,7 +96,7 @@ module thr_correlator_match_inv
   always_comb begin
     items_ok = 1'b1;
     for (int slot = 0; slot < SLOTS; slot++) begin
-      if (i_pending[slot] && i_item[slot].rule[TAG_W-1:0] != current) begin
+      if (i_pending[slot] && i_rule[slot][TAG_W-1:0] != current) begin
         items_ok = 1'b0;
       end
     end
@@ -109,34 +125,30 @@ module thr_correlator_match_inv
     end
   end
 
-  // Only a held rule with its marker waits consumed
-  always_comb begin
-    consumed_ok = 1'b1;
-    for (int sub = 0; sub < SUB_BANKS; sub++) begin
-      if (i_consumed[sub] && (sub >= FREE_BANKS
-          || !(i_held[sub%FREE_BANKS] && i_held_rule[sub%FREE_BANKS] && i_held_marker[sub%FREE_BANKS]))) begin
-        consumed_ok = 1'b0;
-      end
-    end
-  end
-
   // Find the watched rules in the banks, in stage 1 and in the match queue
   always_comb begin
-    first_banks       = 0;
-    second_banks      = 0;
-    first_unconsumed  = 1'b0;
-    second_unconsumed = 1'b0;
-    both_marks        = 1'b0;
+    first_banks  = 0;
+    second_banks = 0;
+    first_heads  = 0;
+    second_heads = 0;
+    both_marks   = 1'b0;
     for (int sub = 0; sub < FREE_BANKS; sub++) begin
       if (i_held[sub] && i_held_first[sub]) begin
         first_banks++;
-        first_unconsumed = first_unconsumed || !i_consumed[sub];
       end
       if (i_held[sub] && i_held_second[sub]) begin
         second_banks++;
-        second_unconsumed = second_unconsumed || !i_consumed[sub];
       end
       if (i_held[sub] && i_held_first[sub] && i_held_second[sub]) begin
+        both_marks = 1'b1;
+      end
+      if (i_head_rule[sub] && i_head_id[sub][FIRST_BIT]) begin
+        first_heads++;
+      end
+      if (i_head_rule[sub] && i_head_id[sub][SECOND_BIT]) begin
+        second_heads++;
+      end
+      if (i_head_rule[sub] && i_head_id[sub][FIRST_BIT] && i_head_id[sub][SECOND_BIT]) begin
         both_marks = 1'b1;
       end
     end
@@ -144,13 +156,13 @@ module thr_correlator_match_inv
     second_stage = 0;
     for (int slot = 0; slot < SLOTS; slot++) begin
       if (i_pending[slot]) begin
-        first_stage += int'(i_item[slot].rule[FIRST_BIT]);
-        second_stage += int'(i_item[slot].rule[SECOND_BIT]);
-        both_marks = both_marks || (i_item[slot].rule[FIRST_BIT] && i_item[slot].rule[SECOND_BIT]);
+        first_stage += int'(i_rule[slot][FIRST_BIT]);
+        second_stage += int'(i_rule[slot][SECOND_BIT]);
+        both_marks = both_marks || (i_rule[slot][FIRST_BIT] && i_rule[slot][SECOND_BIT]);
       end
     end
-    first_loose  = first_stage + int'(i_first_out);
-    second_loose = second_stage + int'(i_second_out);
+    first_loose  = first_heads + first_stage + int'(i_first_out);
+    second_loose = second_heads + second_stage + int'(i_second_out);
     first_place  = -1;
     second_place = -1;
     for (int i = 0; i < MATCH_DEPTH; i++) begin
@@ -170,6 +182,63 @@ module thr_correlator_match_inv
     end
   end
 
+  // Each watched rule carries the tag of its packet. While the first is ahead of the match
+  // queue it is of a packet from the one being numbered to two after it, every bank has
+  // passed it once it has closed, and the second is of one of the two packets after it.
+  logic watch_places_ok;
+  logic watch_apart_ok;
+  logic watch_window_ok;
+  logic watch_passed_ok;
+  always_comb begin
+    logic [TAG_W-1:0] apart;
+    logic             first_in;
+    watch_places_ok = 1'b1;
+    watch_apart_ok  = 1'b1;
+    watch_window_ok = 1'b1;
+    watch_passed_ok = 1'b1;
+    first_in        = 1'b0;
+    for (int sub = 0; sub < FREE_BANKS; sub++) begin
+      if ((i_held[sub] && i_held_first[sub] && i_tag[sub] != i_first_tag)
+          || (i_held[sub] && i_held_second[sub] && i_tag[sub] != i_second_tag)
+          || (i_head_rule[sub] && i_head_id[sub][FIRST_BIT] && i_head_id[sub][TAG_W-1:0] != i_first_tag)
+          || (i_head_rule[sub] && i_head_id[sub][SECOND_BIT] && i_head_id[sub][TAG_W-1:0] != i_second_tag)) begin
+        watch_places_ok = 1'b0;
+      end
+      first_in = first_in || (i_held[sub] && i_held_first[sub])
+          || (i_head_rule[sub] && i_head_id[sub][FIRST_BIT]);
+    end
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      if ((i_pending[slot] && i_rule[slot][FIRST_BIT] && i_rule[slot][TAG_W-1:0] != i_first_tag)
+          || (i_pending[slot] && i_rule[slot][SECOND_BIT] && i_rule[slot][TAG_W-1:0] != i_second_tag)) begin
+        watch_places_ok = 1'b0;
+      end
+      first_in = first_in || (i_pending[slot] && i_rule[slot][FIRST_BIT]);
+    end
+    for (int i = 0; i < MATCH_DEPTH; i++) begin
+      match_rec_t record;
+      record = match_rec_t'(i_match_mem[PTR_W'(i_match_rd_ptr+PTR_W'(i))]);
+      if (COUNT_W'(i) < i_match_count) begin
+        if ((record.rule_id[FIRST_BIT] && record.rule_id[TAG_W-1:0] != i_first_tag)
+            || (record.rule_id[SECOND_BIT] && record.rule_id[TAG_W-1:0] != i_second_tag)) begin
+          watch_places_ok = 1'b0;
+        end
+      end
+    end
+    apart = i_second_tag - i_first_tag;
+    if (i_second_chosen && first_in && apart != TAG_W'(1) && apart != TAG_W'(2)) begin
+      watch_apart_ok = 1'b0;
+    end
+    if (first_in && TAG_W'(i_first_tag - current) == TAG_W'(3)) begin
+      watch_window_ok = 1'b0;
+    end
+    for (int sub = 0; sub < FREE_BANKS; sub++) begin
+      apart = i_tag[sub] - i_first_tag;
+      if (i_first_closed && first_in && apart != TAG_W'(1) && apart != TAG_W'(2)) begin
+        watch_passed_ok = 1'b0;
+      end
+    end
+  end
+
   // Keep the first watched rule ahead of the second
   always_comb begin
     watch_ok = !both_marks && first_banks <= 1 && second_banks <= 1 && first_loose <= 1
@@ -183,13 +252,19 @@ module thr_correlator_match_inv
     if (i_second_chosen && !i_first_closed) begin
       watch_ok = 1'b0;
     end
-    if ((first_unconsumed && first_loose != 0) || (second_unconsumed && second_loose != 0)) begin
+    if ((first_banks != 0 && first_loose != 0) || (second_banks != 0 && second_loose != 0)) begin
       watch_ok = 1'b0;
     end
     if (i_first_closed && first_banks != 0) begin
       watch_ok = 1'b0;
     end
     if (second_stage != 0 && first_stage != 0) begin
+      watch_ok = 1'b0;
+    end
+    if (second_heads != 0 && first_heads != 0) begin
+      watch_ok = 1'b0;
+    end
+    if ((second_stage != 0 || second_place >= 0 || i_second_out) && first_heads != 0) begin
       watch_ok = 1'b0;
     end
     if (second_place >= 0 && (first_stage != 0 || first_place > second_place)) begin
@@ -200,8 +275,9 @@ module thr_correlator_match_inv
     end
   end
 
-  // Closes seen by the check
-  assign closed_ok = !i_numbers_apart || 32'(i_closed) == 32'(i_pkt_num) + 32'(i_close);
+  // Markers that bank 0 has given up, one ahead of the closes while its head holds one
+  assign closed_ok = !i_numbers_apart
+      || 32'(i_closed) == 32'(i_pkt_num) + 32'(i_close) + 32'(i_head_marker[0]);
 
   // verilog_format: off
   a_tags : assert property (@(posedge i_clk) !i_checking || tags_ok);
@@ -209,8 +285,12 @@ module thr_correlator_match_inv
   a_records : assert property (@(posedge i_clk) !i_checking || records_ok);
   a_records_sorted : assert property (@(posedge i_clk) !i_checking || !i_numbers_apart || records_sorted);
   a_closed : assert property (@(posedge i_clk) !i_checking || closed_ok);
-  a_consumed : assert property (@(posedge i_clk) !i_checking || consumed_ok);
+  a_heads : assert property (@(posedge i_clk) !i_checking || heads_ok);
   a_watch : assert property (@(posedge i_clk) !i_checking || watch_ok);
+  a_watch_places : assert property (@(posedge i_clk) !i_checking || watch_places_ok);
+  a_watch_apart : assert property (@(posedge i_clk) !i_checking || watch_apart_ok);
+  a_watch_window : assert property (@(posedge i_clk) !i_checking || watch_window_ok);
+  a_watch_passed : assert property (@(posedge i_clk) !i_checking || watch_passed_ok);
   // verilog_format: on
 
 endmodule
@@ -224,7 +304,10 @@ bind thr_correlator_match_check thr_correlator_match_inv #(
     .i_pkt_num      (u_verdict.pkt_num_r),
     .i_close        (u_verdict.c1_close_r),
     .i_pending      (u_verdict.c1_pending_r),
-    .i_item         (u_verdict.c1_item_r),
+    .i_rule         (u_verdict.c1_rule_r),
+    .i_head_rule    (u_verdict.head_rule_r),
+    .i_head_marker  (u_verdict.head_marker_r),
+    .i_head_id      (u_verdict.head_id_r),
     .i_match_mem    (u_verdict.u_match_fifo.g_flops.mem_r),
     .i_match_rd_ptr (u_verdict.u_match_fifo.g_flops.rd_ptr_r),
     .i_match_wr_ptr (u_verdict.u_match_fifo.wr_ptr_r),
@@ -234,13 +317,14 @@ bind thr_correlator_match_check thr_correlator_match_inv #(
     .i_last_pkt     (last_pkt_r),
     .i_closed       (closed_r),
     .i_numbers_apart(numbers_apart),
-    .i_consumed     (u_verdict.consumed_r),
     .i_held         (pending_r),
     .i_held_rule    (held_rule_r),
     .i_held_marker  (held_marker_r),
     .i_held_first   (held_first_r),
     .i_held_second  (held_second_r),
     .i_first_chosen (first_chosen_r),
+    .i_first_tag    (first_tag_r),
+    .i_second_tag   (second_tag_r),
     .i_first_closed (first_closed_r),
     .i_second_chosen(second_chosen_r),
     .i_first_out    (first_out_r),
