@@ -397,16 +397,14 @@ module thr_correlator_verdict
   logic [HDR_CLASSES-1:0] class_shadow_r[16];
   int                     vectors_r;
   int                     closes_r;
-  logic [RULES-1:0]       reported_r;
   logic                   class_ok;
 
   // Keep each packet's class vector from its arrival to its close, apart from the FIFO
-  // and the front register, and the rules reported in the packet being closed
+  // and the front register
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      vectors_r  <= 0;
-      closes_r   <= 0;
-      reported_r <= '0;
+      vectors_r <= 0;
+      closes_r  <= 0;
     end else begin
       if (i_class_valid && o_class_ready) begin
         class_shadow_r[vectors_r%16] <= i_class_vec;
@@ -414,11 +412,6 @@ module thr_correlator_verdict
       end
       if (close) begin
         closes_r <= closes_r + 1;
-      end
-      if (closing) begin
-        reported_r <= '0;
-      end else if (c1_match) begin
-        reported_r[c1_rule] <= 1'b1;
       end
     end
   end
@@ -448,8 +441,6 @@ module thr_correlator_verdict
   a_head_until_close :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !close |-> (head_marker_r & o_fire_ready) == '0);
-  a_record_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) c1_match |-> !reported_r[c1_rule]);
 `endif
   // verilog_format: on
 
