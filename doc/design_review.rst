@@ -939,9 +939,9 @@ Findings are numbered P1 to P9.
      - The limit is the one the RTL meets with its own queues. The correlator testbench
        loads one bank with 13 (small build 26) one-byte pairs and requires it to keep
        pace with the short events at 160 to 208-byte frames. With every transfer full
-       the large build's loaded bank runs 0.954 and 0.971 beats per cycle at 160 and
-       192 bytes, reported and not checked. The placed one-byte table of the targets
-       holds at most 7 (small build 5) pairs a bank.
+       the large build's loaded bank runs 1.058 to 1.167 beats per cycle there, 1.058 at
+       192 bytes. The placed one-byte table of the targets holds at most 7 (small build
+       5) pairs a bank.
      - ``make test-correlator``, "line rate, one scoreboard bank at 13 one-byte pairs".
    * - P3. The plan gave 207 pairs and a bound of 8. 64 strings at 3.27 pairs are 209
        pairs, and the bound is 7 (small build 52 pairs and 5).

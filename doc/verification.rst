@@ -753,13 +753,13 @@ listed in ``dv/tests/known_failures.txt``.
      - ``make test-top``, ``review_carried_bounds``
    * - Correlator cycles per packet, full tables, 64, 128, 192, 256, 512, 1,514 and
        9,000-byte frames
-     - 1.90, 3.69, 5.35, 7.03, 11.78, 15.02, 17.62
-     - 1.22, 1.89, 2.28, 2.74, 3.46, 3.92, 4.50
+     - 1.90, 3.69, 5.37, 7.03, 11.75, 15.02, 17.62
+     - 1.23, 1.87, 2.27, 2.74, 3.46, 3.92, 4.62
      - Frame beats, ``make test-correlator``
    * - Correlator cycles per packet, one-byte short table, 64, 128, 192, 256 and
        512-byte frames
-     - 2.02, 4.49, 6.56, 8.63, 15.57
-     - 1.87, 4.08, 6.07, 7.40, 11.62
+     - 2.02, 4.52, 6.58, 8.71, 15.36
+     - 1.94, 4.10, 6.02, 7.46, 11.72
      - Frame beats or the short stream, ``make test-correlator``
    * - Correlator, last end marker to verdict
      - 13 cycles
@@ -767,10 +767,11 @@ listed in ``dv/tests/known_failures.txt``.
      - ``make test-correlator``
 
 The correlator's one-byte figures above the frame's beats follow the short stream, for
-example 4.49 cycles for 4.45 transfers a packet at 128-byte frames in the large build.
-With every transfer full, the large correlator sustains 9.80 rule-list words and 16.11
+example 4.52 cycles for 4.52 transfers a packet at 128-byte frames in the large build.
+With every transfer full, the large correlator sustains 7.26 rule-list words and 18.77
 scoreboard updates per cycle at 512-byte frames, against the 7.9 and 14.6 that the
-interface specification, section Performance, gives as the demand.
+interface specification, section Performance, gives as the demand. The placed lists are
+shorter than those of full tables, so fewer words carry more updates.
 
 Requirements
 ------------

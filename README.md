@@ -176,23 +176,29 @@ loaded 8-core machine.
 | Matcher cycles per beat when every offset hits | 23.62 | 23.66 | at most 27 | `make test-matcher` |
 | Verifier cycles per beat when every offset hits, groups of one, two, four, five and five nested | 24.09 | 24.05 | at most 27 | `make test-verifier` |
 | Verifier cycles per beat, a class-2 prefix group of 32 strings | 167.47 | 119.62 | at most 27 | `make test-verifier` |
-| Correlator cycles per packet, full tables, 64, 128, 192, 256, 512, 1,514 and 9,000-byte frames | 1.90, 3.69, 5.38, 7.03, 11.77, 15.02, 17.50 | 1.22, 1.89, 2.28, 2.74, 3.46, 3.92, 4.50 | frame beats | `make test-correlator` |
-| Correlator cycles per packet, one-byte short table, 64, 128, 192, 256 and 512-byte frames | 2.04, 4.45, 6.56, 8.63, 15.57 | 1.87, 4.08, 6.08, 7.40, 11.62 | frame beats | `make test-correlator` |
-| Correlator, sustained rule-list words and scoreboard updates per cycle, one-byte short table in full transfers, 512-byte frames | 10.11, 16.62 | 4.38, 7.56 | 7.9, 14.6 (0.99, 1.82) | `make test-correlator` |
+| Correlator cycles per packet, full tables, 64, 128, 192, 256, 512, 1,514 and 9,000-byte frames | 1.90, 3.69, 5.37, 7.03, 11.75, 15.02, 17.62 | 1.23, 1.87, 2.27, 2.74, 3.46, 3.92, 4.62 | frame beats | `make test-correlator` |
+| Correlator cycles per packet, one-byte short table, 64, 128, 192, 256 and 512-byte frames | 2.02, 4.52, 6.58, 8.71, 15.36 | 1.94, 4.10, 6.02, 7.46, 11.72 | frame beats | `make test-correlator` |
+| Correlator, sustained rule-list words and scoreboard updates per cycle, one-byte short table in full transfers, 512-byte frames | 7.26, 18.77 | 2.80, 7.52 | 7.9, 14.6 (0.99, 1.82) | `make test-correlator` |
 | Correlator, end marker of the last event stream to verdict | 13 cycles | 13 cycles | | `make test-correlator` |
 
 The correlator testbench feeds the short events as the matcher sends them, eight (four)
 to a transfer, so its one-byte figures follow the short-event stream rather than the
-correlator (4.45 transfers a packet for the 4.45 cycles at 128 bytes in the large
+correlator (4.52 transfers a packet for the 4.52 cycles at 128 bytes in the large
 build). The testbench accepts a figure above the frame's beats only when the correlator
-keeps up with such a stream, within 2%. It also sweeps 20 random one-byte tables of about 335
-(84) rules on random rule IDs and two with crowded IDs at every frame length. The worst
-within the bank limit is 0.717 beats per cycle (table random 6, 192-byte frames) in the
-large build, one of the known misses, and 1.832 in the small one. To measure the correlator's own rate it also runs the
-one-byte table with every transfer full, and the sustained words and updates above come
-from that run. The targets in that row are the demand of the interface specification,
-section Performance. The stage-by-stage latency of a 64-byte frame is in the interface
-specification, section Latency.
+keeps up with such a stream, within 2%. It also sweeps 20 random one-byte tables of about
+335 (84) rules and two with crowded rule IDs at every frame length, all placed by the
+table builder, which puts at most 4 one-byte pairs in a scoreboard bank. Every table
+keeps up with its stream, and the worst figure is 0.862 beats per cycle (table random 19,
+128-byte frames, 4.64 cycles a packet for 4.59 transfers) in the large build and 1.823 in
+the small one. A run with one bank loaded to the limit of 13 (small build 26) one-byte
+pairs keeps up with the stream at 160 to 208-byte frames, and with every transfer full
+it runs 1.058 to 1.167 (small build 1.014 to 1.077) beats per cycle. To measure the
+correlator's own rate the testbench also runs the one-byte table with every transfer
+full, and the sustained words and updates above come from that run. Placed lists are
+shorter than the lists of the specification's full tables, so the rule-list words fall
+below that demand while the updates exceed it. The targets in that row are the demand of
+the interface specification, section Performance. The stage-by-stage latency of a
+64-byte frame is in the interface specification, section Latency.
 
 ## Synthesis
 
@@ -204,20 +210,22 @@ and the whole builds with a shorter script (`SYNTH_ABC_FAST`), without its fraig
 sequential sweep and choice passes, because the default script had not finished the
 large correlator after 5,400 s.
 
-This release changed the rule correlator (a reset on the count of arriving entries, and
-64 scoreboard banks in the large build), the assertions of the control unit and the
-classifier, and the constraints, whose minimum input delay is now 33 ps. The small
-correlator and both control units were run on this release's RTL and constraints. A
-path from an input port loses 37 ps of hold slack with the new minimum input delay. The
-control units' worst hold went from +75.4 to +40.5 ps, and the small correlator's did
-not move. The large correlator was not run whole on this release's RTL, because its
-Yosys run needed more memory than the layout runs left free, so its row is of the RTL
-with 32 banks. Its rule group was run (Blocks of the large units). Every other row
-comes from runs with the 70 ps minimum input delay, on RTL whose logic has not changed
-since, so its setup slack stands and its hold slack holds for paths between registers
-and RAMs. The large classifier's run did not record hold slack. The whole small build
-was run on the RTL before this release, and the whole large build, about twice the
-cells of the small one, has never been run, so the large build is timed unit by unit.
+This release stores the rule ID in each rule-table entry, which takes a third macro in
+every rule-table bank, and checks rule classes at the verdict builder's bank heads. The
+small correlator and both rule groups were run on this release's RTL, and the small
+correlator gained 12,283 cells and 32 fakeregfile_64x64. The large correlator was not
+run whole on it, because its Yosys run needed more memory than the layout runs left
+free, so its row is of the RTL before the 64 banks, the stored IDs and the bank heads.
+Run alone as the top of `syn/synth.py`, with 700 ps budgets on its ports, the large
+verdict builder grew from 11,588 to 44,103 cells, for the 64 class lookups at the bank
+heads, and its worst slack rose from +133.7 to +356.3 ps. The control units were run on
+the constraints of this release, whose minimum input delay is 33 ps, in the release
+before. Every other row comes from runs with the 70 ps minimum input delay, on RTL whose
+logic has not changed since, so its setup slack stands and its hold slack holds for
+paths between registers and RAMs. A path from an input port loses 37 ps of hold slack
+with the 33 ps delay. The large classifier's run did not record hold slack. The whole
+small build was run on earlier RTL, and the whole large build, about twice the cells of
+the small one, has never been run, so the large build is timed unit by unit.
 
 | Build | Unit | Cells | Macros | Worst setup slack | Worst hold slack |
 | --- | --- | ---: | --- | ---: | ---: |
@@ -226,7 +234,7 @@ cells of the small one, has never been run, so the large build is timed unit by 
 | large | flow | 175,836 | 64 fakeregfile_128x64, 8 fakeregfile_64x64 | +254.2 ps | +48.5 ps |
 | large | matcher | 1,583,298 | 768 fakeram7_256x32 | +50.5 ps | +75.4 ps |
 | large | verifier | 333,290 | 240 fakeram7_128x64, 120 fakeram7_256x256, 128 fakeram7_256x32, 37 fakeregfile_64x64 | +696.8 ps | +47.3 ps |
-| large | correlator, 32 banks | 1,085,900 | 288 fakeregfile_128x64, 24 fakeregfile_32x46 | +246.0 ps | +47.8 ps |
+| large | correlator, earlier RTL with 32 banks | 1,085,900 | 288 fakeregfile_128x64, 24 fakeregfile_32x46 | +246.0 ps | +47.8 ps |
 | large | egress | 10,789 | 44 fakeregfile_128x64 | +682.9 ps | +68.0 ps |
 | large | control | 14,385 | none | +1,116.4 ps | +40.5 ps |
 | small | parser | 42,428 | 4 fakeregfile_32x46 | +644.3 ps | +48.4 ps |
@@ -234,15 +242,15 @@ cells of the small one, has never been run, so the large build is timed unit by 
 | small | flow | 74,686 | 16 fakeregfile_128x64, 8 fakeregfile_64x64 | +210.3 ps | +48.4 ps |
 | small | matcher | 714,456 | 768 fakeram7_64x21 | +284.7 ps | +75.4 ps |
 | small | verifier | 196,834 | 140 fakeram7_128x64, 20 fakeram7_64x21, 19 fakeregfile_64x64 | +912.7 ps | +47.3 ps |
-| small | correlator | 258,415 | 40 fakeregfile_128x64, 64 fakeregfile_64x64, 11 fakeregfile_32x46 | +382.3 ps | +47.8 ps |
+| small | correlator | 270,698 | 40 fakeregfile_128x64, 96 fakeregfile_64x64, 11 fakeregfile_32x46 | +369.7 ps | +47.8 ps |
 | small | egress | 6,688 | 28 fakeregfile_128x64 | +772.0 ps | +68.0 ps |
 | small | control | 14,313 | none | +1,107.4 ps | +40.5 ps |
-| small | whole build, RTL before this release | 1,554,453 | 141 fakeram7_128x64, 797 fakeram7_64x21, 90 fakeregfile_128x64, 91 fakeregfile_64x64, 15 fakeregfile_32x46 | +489.7 ps | +47.8 ps |
+| small | whole build, earlier RTL | 1,554,453 | 141 fakeram7_128x64, 797 fakeram7_64x21, 90 fakeregfile_128x64, 91 fakeregfile_64x64, 15 fakeregfile_32x46 | +489.7 ps | +47.8 ps |
 
 Each string's bounds and rule list are carried in its signature or short entry, so the
 rule correlator holds no bounds table for every filter port and no string table for
 every expander. The table compares `make synth` before and after that change, which
-came in the release before this one, for every unit it touched, on the RTL of that
+came in an earlier release, for every unit it touched, on the RTL of that
 release. The SRAM bits and macro area before are computed from the macro counts with
 the macros' LEF sizes, as `make synth` does. Each verifier lane keeps its own copy of the signature store, so the bounds and
 list of an entry are held once per lane (each lane must accept a candidate every cycle),
@@ -336,20 +344,20 @@ These runs passed:
 | small | egress | 22,101 | 9,485 um2 | 28 | +516.6 ps | +71.3 ps | +728.8 ps | +35.4 ps | 0 | 247.1 to 302.1 ps | 140.2 to 178.3 ps | 32 min |
 | small | control | 18,022 | 2,558 um2 | 0 | +656.2 ps | +44.2 ps | +792.6 ps | +35.1 ps | 0 | 168.0 to 193.1 ps | 82.8 to 102.4 ps | 52 min |
 | large | control | 18,679 | 2,568 um2 | 0 | +741.9 ps | +42.1 ps | +844.1 ps | +36.2 ps | 0 | 164.9 to 182.1 ps | 80.6 to 94.3 ps | 36 min |
+| small | parser | 48,976 | 7,279 um2 | 4 | +419.9 ps | +59.3 ps | +676.8 ps | +33.2 ps | 0 | 282.1 to 326.7 ps | 156.1 to 186.8 ps | 53 min |
 
 The run time is the wall time of `make pnr` on a machine shared with other layouts and
 builds. Cells and area are those of the routed block, with the cells the flow adds.
-Each run took this release's constraints, with the 33 ps minimum input delay, and was
-started at commit 6aeeb24. The egress RTL there is this release's, and the control RTL
-differs from this release's only in assertions inside `ifndef SYNTHESIS` and in
-whitespace. The port path lists of the control runs match those of the interface
-specification.
+Each run took this release's constraints, with the 33 ps minimum input delay. The
+egress and control runs were started at commit 6aeeb24 and the parser run at 219ce45.
+The egress and parser logic there is this release's, and the control RTL differs from
+this release's only in assertions inside `ifndef SYNTHESIS` and in whitespace. The port
+path lists of the control and parser runs match those of the interface specification.
 
 These runs did not pass:
 
 | Build | Unit | Cells in `make synth` | Furthest stage | Why it stopped |
 | --- | --- | ---: | --- | --- |
-| small | parser | 42,428 | Detailed routing | Run with this release's constraints at commit 6aeeb24, whose parser RTL is this release's. Detailed routing (15.4 GB) was ended twice before it finished, first by the machine's memory limit beside a synthesis run and the top-level builds, then when the shell that had started it was restarted. Its last passing run, on the same RTL with the 70 ps minimum input delay, had +419.9 ps and +84.1 ps at WC and +676.8 ps and +33.2 ps at BC. |
 | small | verifier_store | 16,459 | Hold repair after global routing | Run on earlier RTL with the 70 ps minimum input delay, without the RAM input repair. The clock tree reaches the 85 RAM clock pins through leaf buffers on long wires around the macros (461.7 um of wire a sink, against 165.5 um for the flops), and 2,417 RAM write pins failed hold by up to 227.5 ps. The repair gained about 17 ps of total slack a buffer, so it would have needed over 13,000 buffers, and the run was ended. |
 
 The flow's synthesis stops on arrays of flops that Yosys infers as memories above the
@@ -397,8 +405,8 @@ input port.
 | small | verifier_store | 19,158 | 70 fakeram7_128x64, 10 fakeram7_64x21 | +1,236.8 ps | +47.9 ps | laid out on the RTL before this release, failed hold (see above) |
 | large | verifier_lane_block | 84,016 | 60 fakeram7_128x64, 30 fakeram7_256x256, 32 fakeram7_256x32 | +759.0 ps | +54.9 ps | above the cell aim |
 | small | verifier_lane_block | 90,989 | 70 fakeram7_128x64, 10 fakeram7_64x21 | +776.8 ps | +47.9 ps | above the cell aim |
-| large | correlator_rules_block | 172,774 | 32 fakeregfile_128x64 | +501.7 ps | +18.9 ps | above the cell aim |
-| small | correlator_rules_block | 44,254 | 16 fakeregfile_64x64 | +900.9 ps | +55.9 ps | ready |
+| large | correlator_rules_block | 177,190 | 48 fakeregfile_128x64 | +520.1 ps | +18.9 ps | above the cell aim |
+| small | correlator_rules_block | 46,198 | 24 fakeregfile_64x64 | +839.9 ps | +18.9 ps | LAYOUT_STATUS |
 | large | flow_lookup | 121,823 | none | +485.9 ps | +76.0 ps | too large |
 | small | flow_lookup | 30,449 | none | +406.4 ps | +76.1 ps | ready |
 
@@ -466,25 +474,10 @@ large build and the other three units have not been run at gate level.
   keeps line rate only while no bank holds more than 13 (small build 26) pairs that name
   one-byte strings. The rule compiler must place rules to meet it (interface
   specification, section Performance), and a table of more than 832 such pairs cannot.
-  The correlator testbench's run with one bank at that limit keeps pace with the short
-  events as the matcher sends them, but with every transfer full the large build's bank
-  runs 0.954 and 0.971 beats per cycle at 160 and 192-byte frames (`make
-  test-correlator`, reported and not checked), so the limit has little margin. Forced
-  into one bank, 19 pairs run 0.888 and 0.927 beats per cycle at 192 and 256 bytes in
-  `perf_short_bytes_tables` (large build).
-- In the correlator testbench's sweep of 20 random one-byte tables (`make
-  test-correlator`, seed 1), four tables within the bank limit fall below one beat a
-  cycle and behind the short stream in the large build: random 6 at 128 to 512-byte
-  frames (0.717 beats per cycle at 192 bytes), random 10 at 64 to 256 bytes, random 2
-  at 128 and 192 bytes, and random 15 at 64 bytes, just past the testbench's 2% margin.
-  They are the tables that fire the most rules (4.96 match records a 192-byte packet in
-  random 6, against 2.3 to 3.5 in the tables that keep up), which is still below the
-  one record a cycle that the specification assumes. The likely limit is the verdict
-  builder, which reports one record a cycle and closes a packet only after its records,
-  but that has not been confirmed.
-  `dv/correlator/known_misses.txt` lists the eleven figures, and the testbench fails on
-  a listed figure that is met. The top-level one-byte tables, whose header classes fire
-  fewer rules, run at 1.000.
+  The correlator testbench loads one bank to that limit, and at 160 to 208-byte frames
+  the large build runs 1.058 to 1.167 beats per cycle with every transfer full (`make
+  test-correlator`), a margin of 6% at 192 bytes. Forced into one bank, 19 pairs run
+  FORCED_FIGURES in `perf_short_bytes_tables` (large build).
 - When every offset hits and the hit windows lead into prefix groups that span a chain,
   each candidate walks the whole chain (0.60% and 0.61% of line rate with eight-bucket chains of 40 strings in `perf_all_hits_chain`). Tables
   whose hit windows lead into groups of more than five strings miss the every-offset
@@ -512,10 +505,10 @@ large build and the other three units have not been run at gate level.
   flow lookup, which stands in for the unit, is too large for one run.
 - The whole large build has never been synthesized. Every unit of the large build met
   425 MHz on its own in `make synth`, and so did the whole small build, but only the
-  small correlator, both control units and the large rule group were run on this
-  release's RTL and constraints. The large correlator with 64 banks has not been
-  synthesized whole, and the hold figures of the other units were taken with the 70 ps
-  minimum input delay (see Synthesis).
+  small correlator and both rule groups were run on this release's RTL, and the control
+  units on its constraints. The large correlator with 64 banks, stored rule IDs and the
+  verdict builder's bank heads has not been synthesized whole, and the hold figures of
+  the other units were taken with the 70 ps minimum input delay (see Synthesis).
 - The rule correlator's event filter drops events whose string ID is not below 3,072
   (768). No simulation can show that drop, because the filter's per-string state for
   such an ID already suppresses the event, so a fault that removes the drop passes the
