@@ -1414,10 +1414,13 @@ writes the same list to ``port_paths.txt`` in each run folder. The flow adds a b
 every port during placement, so after layout at least that buffer lies between every
 port and its flop.
 
-The lists of the verifier and the rule correlator were taken before the table bus grew
-to 19 data words and the string table was removed, and they have not been taken again,
-so their table bus bits and counts are those of that earlier netlist. The rule
-correlator's list also predates its 64 scoreboard banks in the large build.
+The small rule correlator's row comes from the netlist of ``make synth``, read in the
+same way, because the unit is too large for ``make pnr``. The lists of the verifier and
+the large rule correlator were taken before the table bus grew to 19 data words and the
+string table was removed, and they have not been taken again, so their table bus bits
+and counts are those of that earlier netlist. The large rule correlator's list also
+predates its 64 scoreboard banks, its stored rule IDs and its verdict builder's bank
+heads.
 
 The classifier and the matcher have no list. The flow's synthesis stops on both before
 mapping, because Yosys infers arrays of flops in them as memories above the flow's
@@ -1451,8 +1454,8 @@ classifier, 30,720 bits in the large classifier and 8,064 bits in the small matc
    * - Rule correlator
      - 2 (2)
      - 2
-     - 9 (226)
-     - 4 (453)
+     - 9 (224)
+     - 4 (487)
    * - Egress
      - 6 (10)
      - 9

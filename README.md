@@ -359,6 +359,8 @@ These runs did not pass:
 | Build | Unit | Cells in `make synth` | Furthest stage | Why it stopped |
 | --- | --- | ---: | --- | --- |
 | small | verifier_store | 16,459 | Hold repair after global routing | Run on earlier RTL with the 70 ps minimum input delay, without the RAM input repair. The clock tree reaches the 85 RAM clock pins through leaf buffers on long wires around the macros (461.7 um of wire a sink, against 165.5 um for the flops), and 2,417 RAM write pins failed hold by up to 227.5 ps. The repair gained about 17 ps of total slack a buffer, so it would have needed over 13,000 buffers, and the run was ended. |
+| small | correlator_rules_block | 46,198 | Clock tree synthesis | Run at commit 2ef8e6b, whose rule group RTL is this release's, with the default halo of 2 um and 40% utilization. Detailed placement after clock tree synthesis found no site for one leaf clock buffer among the 24 macros. |
+| small | correlator_rules_block | 46,198 | Detailed routing | Run at commit c4f4739 with 4 um halos and 30% utilization (`syn/config.mk`). Clock tree synthesis, global routing and hold repair passed, the repair adding 295 buffers with no RAM input pin left below 70 ps, and the flow reported +680.8 ps of setup slack after global routing, on 63,356 instances. Detailed routing grew to 21.7 GB, 92% of the machine's memory, and had 8,436 violations at 80% of its first pass after 25 minutes, so it was ended to leave memory for the release's tests. |
 
 The flow's synthesis stops on arrays of flops that Yosys infers as memories above the
 flow's limit of 4,096 bits (`SYNTH_MEMORY_MAX_BITS`) unless the unit has a limit of its
@@ -406,7 +408,7 @@ input port.
 | large | verifier_lane_block | 84,016 | 60 fakeram7_128x64, 30 fakeram7_256x256, 32 fakeram7_256x32 | +759.0 ps | +54.9 ps | above the cell aim |
 | small | verifier_lane_block | 90,989 | 70 fakeram7_128x64, 10 fakeram7_64x21 | +776.8 ps | +47.9 ps | above the cell aim |
 | large | correlator_rules_block | 177,190 | 48 fakeregfile_128x64 | +520.1 ps | +18.9 ps | above the cell aim |
-| small | correlator_rules_block | 46,198 | 24 fakeregfile_64x64 | +839.9 ps | +18.9 ps | LAYOUT_STATUS |
+| small | correlator_rules_block | 46,198 | 24 fakeregfile_64x64 | +839.9 ps | +18.9 ps | laid out twice on this release's RTL, did not finish (see Layout) |
 | large | flow_lookup | 121,823 | none | +485.9 ps | +76.0 ps | too large |
 | small | flow_lookup | 30,449 | none | +406.4 ps | +76.1 ps | ready |
 
@@ -513,17 +515,19 @@ large build and the other three units have not been run at gate level.
   (768). No simulation can show that drop, because the filter's per-string state for
   such an ID already suppresses the event, so a fault that removes the drop passes the
   correlator testbench.
-- The combinational port path lists of the verifier and the rule correlator in the
-  interface specification (section Combinational port paths) were taken from netlists
-  whose table bus had 18 data words, and the correlator's before its 64 banks. They have
-  not been taken again.
-- `make pnr` has passed with this release's constraints on the small egress and both
-  control units. The small parser has not finished detailed routing with them (see
-  Layout), and its last pass was with the 70 ps minimum input delay. No other unit or
-  block has passed: the small verifier store failed hold before the RAM input repair and
-  has not been run with it, and the classifier, the large parser and egress, the
-  matcher, verifier and correlator blocks and the flow manager have not been laid
-  out. The matcher has no offset-group block and the classifier no class-group block
+- The combinational port path lists of the verifier and the large rule correlator in
+  the interface specification (section Combinational port paths) were taken from
+  netlists whose table bus had 18 data words, and the correlator's before its 64 banks.
+  They have not been taken again. The small correlator's list is of this release's
+  `make synth` netlist, not of the layout flow's synthesis.
+- `make pnr` has passed with this release's constraints on the small egress, both
+  control units and the small parser. The small correlator rule group, on this
+  release's RTL, stopped twice: at clock tree synthesis with the default macro halo, and
+  in detailed routing with wider halos, when it reached 21.7 GB with 8,436 violations at
+  80% of its first pass (see Layout). No other unit or block has passed: the small
+  verifier store failed hold before the RAM input repair and has not been run with it,
+  and the classifier, the large parser and egress, the matcher, the verifier blocks, the
+  large rule group and the flow manager have not been laid out. The matcher has no offset-group block and the classifier no class-group block
   yet, and the flow manager's arrays take 782 RAM input pins from its ports in the
   small build (see Layout). This release is therefore not version 1.0.
 - `make coverage` and `make soak` have not been run on this release's RTL. On the RTL
