@@ -210,12 +210,12 @@ top-level part has not been run since that change.
 ``thr_top`` holds only instances and assignments and has no points, so the report names
 it and leaves it out.
 
-The bind files declare 56 cover points, eight of them added with the carried bounds and
+The bind files declare 57 cover points, eight of them added with the carried bounds and
 rule lists (two in ``thr_verifier_compare``, three in ``thr_matcher`` and three in
-``thr_correlator``). A run of ``.ci/run`` on a clean clone of this release, whose
-coverage check judges the unit tests only, found 100% of the 1,521 lines and 99.7% of
-the 2,674 branches of the RTL (the correlator 98.1%, 414 of 422), and it hit all 56
-cover points. An earlier run had missed one more point, a confirmed
+``thr_correlator``) and one with the stored rule IDs (``c_verdict_rule_repeated``). A
+run of ``.ci/run`` on a clean clone of this release, whose coverage check judges the unit
+tests only, found 100% of the 1,374 lines and 99.9% of the 2,496 branches of the RTL (the
+correlator 98.8%, 243 of 246), and it hit all 57 cover points. An earlier run had missed one more point, a confirmed
 event with a string ID at or above ``BLOOM_STRINGS``, which could never be hit. The
 correlator testbench sends such events only with assertions off, because the filter's
 input assertion ``a_bloom_ids`` forbids them, and Verilator turns cover properties off
@@ -719,7 +719,7 @@ listed in ``dv/tests/known_failures.txt``.
      - 1, ``make test-top``, ``perf_short_bytes_tables``
    * - The crowded mod-64 rules forced into one bank (19 one-byte pairs), 64 to
        9,000-byte frames, beats per cycle
-     - 0.888 and 0.927 at 192 and 256 bytes, 1.000 at the others, reported only
+     - 0.879 and 0.922 at 192 and 256 bytes, 1.000 at the others, reported only
      - 1.000 each
      - 1 within the bank limit (small build only), ``make test-top``,
        ``perf_short_bytes_tables``
@@ -736,8 +736,8 @@ listed in ``dv/tests/known_failures.txt``.
      - 1.93, 1.75, 1.82 x 10^-4
      - At most 3.66 x 10^-4, ``make test-top``, ``perf_bloom_rate``
    * - Every offset hits a distinct prefix group, 256, 128 and 1,500-byte frames
-     - 0.82%, 2.50%, 3.39%, known failure
-     - 4.59%, 2.81%, 4.47%, known failure at 128 bytes
+     - 2.11%, 2.81%, 3.98%, known failure
+     - 4.59%, 4.09%, 4.47%
      - Above 4%, ``make test-top``, ``review_all_hits_distinct``
    * - Every offset hits, eight-bucket chains of 40 strings
      - 0.60%, known failure
@@ -1240,7 +1240,7 @@ Continuous integration).
      - ``make test-matcher``, ``make test-correlator``, top-level ``perf_short_bytes``
      - ``c_short_transfer_one_group`` (small build only), ``c_short_transfer_full``
    * - E1
-     - Top-level ``review_all_hits_distinct`` (known failure in both builds)
+     - Top-level ``review_all_hits_distinct`` (known failure in the large build)
      - ``c_strings_nested``
    * - E2
      - Top-level ``review_same_cycle_duplicates``, matcher test ``tail order``, the

@@ -59,7 +59,7 @@ named test loads it full.
 | One-byte short table, 64, 128, 256, 512, 1,514, 9,000-byte and random frames | 1.000 each | 1.000 each | 1 | `make test-top`, `perf_short_bytes` |
 | One-byte short tables of 334 (83) rules of random rule IDs, placed in entries by the table builder, six (two) tables, 64, 128, 192, 256, 512, 1,514 and 9,000-byte frames | 1.000 each | 1.000 each | 1 | `make test-top`, `perf_short_bytes_tables` |
 | One-byte short tables with 19 (rule, slot) pairs on rule IDs of one residue mod 32, then mod 64, placed by the table builder (at most 4 one-byte pairs a bank), same frames | 1.000 each | 1.000 each | 1 | `make test-top`, `perf_short_bytes_tables` |
-| The mod-64 table with those 19 pairs forced into one scoreboard bank, above the large build's limit of 13 and within the small build's 26, same frames | 0.888 and 0.927 at 192 and 256 bytes, 1.000 at the others, reported | 1.000 each | exact verdicts, and 1 in the small build | `make test-top`, `perf_short_bytes_tables` |
+| The mod-64 table with those 19 pairs forced into one scoreboard bank, above the large build's limit of 13 and within the small build's 26, same frames | 0.879 and 0.922 at 192 and 256 bytes, 1.000 at the others, reported | 1.000 each | exact verdicts, and 1 in the small build | `make test-top`, `perf_short_bytes_tables` |
 | Every context missing at 100-cycle latency, 256-byte and random 256 to 9,000-byte frames | 1.000, 1.000 | 1.000, 1.000 | 1 | `make test-top`, `perf_context_miss` |
 | Ingress stall cycles, one 9,000-byte frame then 200 64-byte frames | 0 | 0 | 0 | `make test-top`, `jumbo_then_small` |
 | Header records per cycle, classifier, and flow manager with 512 (128) flows hitting | 0.500, 0.500 | 0.500, 0.501 | 0.5 | `make test-classifier`, "full rate", and `make test-flow`, "throughput, every flow hitting, 64-byte frames" |
@@ -68,7 +68,7 @@ named test loads it full.
 | Every offset hits, prefix groups of four | 4.61% of line rate (23.6 cycles per beat) | 4.61% (23.6) | above 4% | `make test-top`, `perf_all_hits` |
 | Every offset hits, nested groups of five in one bucket | 4.61% (23.6) | 4.61% (23.6) | above 4% | `make test-top`, `perf_all_hits_nested` |
 | Every offset hits, eight-bucket chains of 40 strings | 0.60% (180.4), missed, see Known issues | 0.61% (179.4), missed, see Known issues | above 4% | `make test-top`, `perf_all_hits_chain` |
-| Every offset hits, a distinct prefix group at every offset, 256, 128, 1,500-byte frames | 0.82%, 2.62%, 3.33%, missed, see Known issues | 4.59%, 2.88%, 4.47%, missed at 128 bytes, see Known issues | above 4% | `make test-top`, `review_all_hits_distinct` |
+| Every offset hits, a distinct prefix group at every offset, 256, 128, 1,500-byte frames | 2.11%, 2.81%, 3.98%, missed, see Known issues | 4.59%, 4.09%, 4.47% | above 4% | `make test-top`, `review_all_hits_distinct` |
 | Held ingress cycles after a swap under 512 (128) flows of 64-byte frames | 426 (budget 1,024) | 0 (budget 384) | 2 (3) per flow | `make test-top`, `swap_all_flows` |
 | Pure ACKs after a swap on 512 (128) flows whose tail windows all hit | 1.000, 41 cycles, no candidate | 1.000, 45 cycles, no candidate | 1, at most 48 cycles | `make test-top`, `review_pure_acks_after_swap` |
 | A FIN alone after a swap, then a segment, tail starts -63 to -1 for a string of each class | 94 rules of 94 expected | 94 of 94 | every rule | `make test-top`, `review_fin_after_swap` |
@@ -110,9 +110,9 @@ make coverage-units-report
 
 CI builds the unit tests with coverage, and the coverage check judges their data once
 `test` has ended. A run of `.ci/run` on a clean clone of this release, with an empty
-HOME, passed all six checks in 17 min 35 s on an otherwise idle machine (lint 6 min
-51 s, elab 5 min 47 s, test 17 min 34 s, coverage 1 s, formal 8 min 06 s and mutants
-16 min 37 s). The top-level tests with coverage do not fit in CI's half hour, so they
+HOME, passed all six checks in 20 min 21 s on an otherwise idle machine (lint 9 min
+25 s, elab 6 min 54 s, test 19 min 17 s, coverage 1 s, formal 10 min 54 s and mutants
+20 min 20 s). The top-level tests with coverage do not fit in CI's half hour, so they
 run only in `make coverage`, outside CI.
 
 | Target | What it does |
@@ -463,7 +463,7 @@ class vectors of the groups.
 
 ## Gate level
 
-`make gate` passed on the small build of the release before this one, whose parser,
+`make gate` passed on the small build of an earlier release, whose parser,
 classifier, flow manager, egress and control logic this release keeps. `rules_basic` at seed 1 passed
 (123,337 cycles) with the parser, classifier, flow manager, egress and control as
 netlists of `make synth` and the matcher, verifier and correlator in RTL, and the five
@@ -479,20 +479,20 @@ large build and the other three units have not been run at gate level.
   The correlator testbench loads one bank to that limit, and at 160 to 208-byte frames
   the large build runs 1.058 to 1.167 beats per cycle with every transfer full (`make
   test-correlator`), a margin of 6% at 192 bytes. Forced into one bank, 19 pairs run
-  FORCED_FIGURES in `perf_short_bytes_tables` (large build).
+  0.879 and 0.922 beats per cycle at 192 and 256 bytes in `perf_short_bytes_tables` (large
+  build).
 - When every offset hits and the hit windows lead into prefix groups that span a chain,
   each candidate walks the whole chain (0.60% and 0.61% of line rate with eight-bucket chains of 40 strings in `perf_all_hits_chain`). Tables
   whose hit windows lead into groups of more than five strings miss the every-offset
   target. A class-2 group of 32 strings takes 167.5 (large) and 119.6 (small) cycles per
   beat in the verifier testbench.
 - When every offset starts its own prefix group of four or five nested strings, the
-  rule correlator walks the rule lists of thousands of distinct strings a packet
-  (`review_all_hits_distinct`, down to 0.82% of line rate in the large build and 2.81%
-  in the small one). The rule-list and scoreboard banks do not decide it: on a 256-byte
-  frame of the large build the busiest banks take 169 words and 346 updates, against the
-  1,060.5 cycles the packet takes, which is three cycles per event on each of the eight
-  Bloom expanders. The other frame sizes are not explained by any one bound (Design
-  review, section Review of the closure changes, E1).
+  rule correlator walks the rule lists of thousands of distinct strings a packet, and the
+  large build runs `review_all_hits_distinct` at 2.11%, 2.81% and 3.98% of line rate on
+  256, 128 and 1,500-byte frames, below the target of 4%. The small build meets it. The
+  verdict builder's class check at its bank heads raised the large build from 0.82%,
+  2.62% and 3.33%, and what bounds it now has not been measured (Design review, section
+  Review of the closure changes, E1, gives the analysis of the RTL before).
 - The throughput targets assume the rule lists of full tables and fewer than one fired
   rule per cycle. Longer lists on one-byte strings, or traffic that fires more rules,
   can fall below line rate. Neither case is measured.
@@ -530,13 +530,14 @@ large build and the other three units have not been run at gate level.
   large rule group and the flow manager have not been laid out. The matcher has no offset-group block and the classifier no class-group block
   yet, and the flow manager's arrays take 782 RAM input pins from its ports in the
   small build (see Layout). This release is therefore not version 1.0.
-- `make coverage` and `make soak` have not been run on this release's RTL. On the RTL
-  before it, `make coverage` found 99.9% of lines and of branches with all 48 cover
-  points of that release hit, and `make soak` passed seeds 11, 23, 37 and 41 in both
-  builds. On this release's RTL, CI's check of the unit tests found 100% of lines and
-  99.7% of branches (the correlator 98.1%) with all 56 cover points hit. `make gate`
-  last passed on the small build before this release's changes to the correlator and
-  to the control unit's assertions, and has not been run again.
+- `make coverage` and `make soak` have not been run on this release's RTL. On earlier
+  RTL, `make coverage` found 99.9% of lines and of branches with all 48 cover points of
+  that release hit, and `make soak` passed seeds 11, 23, 37 and 41 in both builds. On
+  this release's RTL, CI's check of the unit tests found 100% of the 1,374 lines and
+  99.9% of the 2,496 branches (the correlator 98.8%, 243 of 246) with all 57 cover
+  points hit. `make gate` last passed on the small build before the last two releases'
+  changes to the correlator and to the control unit's assertions, and has not been run
+  again.
 - The egress progress proof is bounded (depth 18). The other proofs are unbounded.
 - No mutant is waived. m017 (an extra loop step whose index truncates to entry 0) and
   m021 survive their tests and are proved equivalent by Yosys scripts in
