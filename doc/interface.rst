@@ -1327,9 +1327,10 @@ and checks that the rule correlator keeps pace with the short events at 160 to 2
 frames. A table beyond the limit runs below one beat every cycle by backpressure, and no
 update is lost.
 
-The rule compiler places rules in entries to stay within the limit. It takes the rules
-in descending order of their pairs that name one-byte strings, then of all their pairs,
-then in ascending rule ID, and puts each at the lowest free row of the bank with the
+The rule compiler must place rules in entries to stay within the limit. The following
+greedy placement does so. It takes the rules in descending order of their pairs that
+name one-byte strings, then of all their pairs, then in ascending rule ID, and puts each
+at the lowest free row of the bank with the
 fewest one-byte pairs that has a free row. Ties go to the bank whose column (bank mod 4)
 holds the fewest entries already named by the rule's strings, which keeps their lists
 short, then to the fewest pairs in all, then to the lowest bank. For a table of *P* such
