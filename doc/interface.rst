@@ -1328,12 +1328,12 @@ frames. A table beyond the limit runs below one beat every cycle by backpressure
 update is lost.
 
 The rule compiler must place rules in entries to stay within the limit. The following
-greedy placement does so. It takes the rules in descending order of their pairs that
+greedy placement does so while the table is not too large. It takes the rules in descending order of their pairs that
 name one-byte strings, then of all their pairs, then in ascending rule ID, and puts each
-at the lowest free row of the bank with the
-fewest one-byte pairs that has a free row. Ties go to the bank whose column (bank mod 4)
-holds the fewest entries already named by the rule's strings, which keeps their lists
-short, then to the fewest pairs in all, then to the lowest bank. For a table of *P* such
+at the lowest free row of the bank with the fewest one-byte pairs that has a free row.
+Ties go to the bank whose column (bank mod 4) holds the fewest entries already named by
+the rule's strings, which keeps their lists short, then to the fewest pairs in all, then
+to the lowest bank. For a table of *P* such
 pairs no bank then holds more than (*P* - 4) / 64 rounded down, plus 4 (small build
 (*P* - 4) / 32), which keeps the limit while *P* is at most 643 (small build 739). Above
 832 pairs no placement keeps it. The one-byte table of the targets (209 pairs, small
