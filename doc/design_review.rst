@@ -807,12 +807,12 @@ written, and the findings are G1 to G7.
        19-word table bus.
      - Stale figure
      - The control unit's list was taken again by ``make pnr`` of both builds, with the
-       same counts and the table request bits at 633:632. The small rule correlator's
-       was taken again from the netlist of ``make synth``. The verifier's and the large
-       rule correlator's are still open, and the interface specification says so.
+       same counts and the table request bits at 633:632. The rule correlator's of both
+       builds and the small verifier's were taken again from the netlists of ``make
+       synth``. The large verifier has no list.
      - ``make pnr`` of the control unit (``port_paths.txt``), ``syn/macro_inputs.py
-       --ports`` on the small correlator's ``make synth`` netlist. None yet for the
-       verifier and the large rule correlator.
+       --ports`` on the ``make synth`` netlists of the correlators and the small
+       verifier.
 
 Reset, bank load and input hold
 -------------------------------

@@ -1415,13 +1415,9 @@ writes the same list to ``port_paths.txt`` in each run folder. The flow adds a b
 every port during placement, so after layout at least that buffer lies between every
 port and its flop.
 
-The small rule correlator's row comes from the netlist of ``make synth``, read in the
-same way, because the unit is too large for ``make pnr``. The lists of the verifier and
-the large rule correlator were taken before the table bus grew to 19 data words and the
-string table was removed, and they have not been taken again, so their table bus bits
-and counts are those of that earlier netlist. The large rule correlator's list also
-predates its 64 scoreboard banks, its stored rule IDs and its verdict builder's bank
-heads.
+The rows of the rule correlator and the small verifier come from the netlists of
+``make synth``, read in the same way, because those units are too large for ``make
+pnr``.
 
 The classifier and the matcher have no list. The flow's synthesis stops on both before
 mapping, because Yosys infers arrays of flops in them as memories above the flow's
@@ -1451,7 +1447,7 @@ classifier, 30,720 bits in the large classifier and 8,064 bits in the small matc
      - 0
      - 0
      - 1 (1)
-     - 1 (45)
+     - 1 (25)
    * - Rule correlator
      - 2 (2)
      - 2
@@ -1486,6 +1482,11 @@ classifier, 30,720 bits in the large classifier and 8,064 bits in the small matc
      - 14
      - 15 (682)
      - 8 (64)
+   * - Rule correlator
+     - 2 (2)
+     - 2
+     - 9 (236)
+     - 4 (475)
    * - Egress
      - 6 (11)
      - 9
@@ -1497,7 +1498,9 @@ classifier, 30,720 bits in the large classifier and 8,064 bits in the small matc
      - 8 (9)
      - 3 (9)
 
-The large matcher, verifier and rule correlator have not been run. In the large build
+The large matcher and verifier have not been run. The large rule correlator drives all
+61 bits of ``o_verdict``, ``o_match_axis_tdata[27:0]`` and 141 bits of ``o_table_rdata``
+through logic after their last register. In the large build
 the flow context manager also drives ``o_tail_rsp[599:0]`` through the read mux of its
 RAM tiles, and its ``o_desc`` is 69 bits wide. Egress has one more bit of
 ``o_leave_bytes``. Otherwise the large lists match the small ones given below.
@@ -1569,7 +1572,7 @@ other outputs with logic after their last register.
      - None
    * - Rule correlator
      - ``o_class_ready``, ``o_short_ready``, ``o_verdict_valid``, 55 bits of
-       ``o_verdict``, ``o_match_axis_tdata[25:0]``, ``o_table_ack``, 139 bits of
+       ``o_verdict``, ``o_match_axis_tdata[25:0]``, ``o_table_ack``, 137 bits of
        ``o_table_rdata``
      - None
    * - Egress

@@ -212,17 +212,17 @@ large correlator after 5,400 s.
 
 This release stores the rule ID in each rule-table entry, which takes a third macro in
 every rule-table bank, and checks rule classes at the verdict builder's bank heads. The
-small correlator and both rule groups were run on this release's RTL, and the small
-correlator gained 12,283 cells and 32 fakeregfile_64x64. The large correlator was not
-run whole on it, because its Yosys run needed more memory than the layout runs left
-free, so its row is of the RTL before the 64 banks, the stored IDs and the bank heads.
-Run alone as the top of `syn/synth.py`, with 700 ps budgets on its ports, the large
-verdict builder grew from 11,588 to 44,103 cells, for the 64 class lookups at the bank
-heads, and its worst slack rose from +133.7 to +356.3 ps. The control units were run on
-the constraints of this release, whose minimum input delay is 33 ps, in the release
-before. Every other row comes from runs with the 70 ps minimum input delay, on RTL whose
-logic has not changed since, so its setup slack stands and its hold slack holds for
-paths between registers and RAMs. A path from an input port loses 37 ps of hold slack
+correlators of both builds, both rule groups and the small verifier were run on this
+release's RTL and constraints. The small correlator gained 12,283 cells and 32
+fakeregfile_64x64, and the large one, against the RTL with 32 banks, 152,462 cells and
+64 fakeregfile_128x64. Run alone as the top of `syn/synth.py`, with 700 ps budgets on
+its ports, the large verdict builder grew from 11,588 to 44,103 cells, for the 64 class
+lookups at the bank heads, and its worst slack rose from +133.7 to +356.3 ps. The small
+verifier's worst hold went from +47.3 to +18.9 ps with the 33 ps minimum input delay,
+on a path from its table command port. The control units were run on these
+constraints in the release before. Every other row comes from runs with the 70 ps
+minimum input delay, on RTL whose logic has not changed since, so its setup slack
+stands and its hold slack holds for paths between registers and RAMs. A path from an input port loses 37 ps of hold slack
 with the 33 ps delay. The large classifier's run did not record hold slack. The whole
 small build was run on earlier RTL, and the whole large build, about twice the cells of
 the small one, has never been run, so the large build is timed unit by unit.
@@ -234,14 +234,14 @@ the small one, has never been run, so the large build is timed unit by unit.
 | large | flow | 175,836 | 64 fakeregfile_128x64, 8 fakeregfile_64x64 | +254.2 ps | +48.5 ps |
 | large | matcher | 1,583,298 | 768 fakeram7_256x32 | +50.5 ps | +75.4 ps |
 | large | verifier | 333,290 | 240 fakeram7_128x64, 120 fakeram7_256x256, 128 fakeram7_256x32, 37 fakeregfile_64x64 | +696.8 ps | +47.3 ps |
-| large | correlator, earlier RTL with 32 banks | 1,085,900 | 288 fakeregfile_128x64, 24 fakeregfile_32x46 | +246.0 ps | +47.8 ps |
+| large | correlator | 1,238,362 | 352 fakeregfile_128x64, 24 fakeregfile_32x46 | +246.0 ps | +47.8 ps |
 | large | egress | 10,789 | 44 fakeregfile_128x64 | +682.9 ps | +68.0 ps |
 | large | control | 14,385 | none | +1,116.4 ps | +40.5 ps |
 | small | parser | 42,428 | 4 fakeregfile_32x46 | +644.3 ps | +48.4 ps |
 | small | classifier | 91,573 | 1 fakeram7_128x64, 9 fakeram7_64x21 | +1,141.3 ps | +48.5 ps |
 | small | flow | 74,686 | 16 fakeregfile_128x64, 8 fakeregfile_64x64 | +210.3 ps | +48.4 ps |
 | small | matcher | 714,456 | 768 fakeram7_64x21 | +284.7 ps | +75.4 ps |
-| small | verifier | 196,834 | 140 fakeram7_128x64, 20 fakeram7_64x21, 19 fakeregfile_64x64 | +912.7 ps | +47.3 ps |
+| small | verifier | 196,834 | 140 fakeram7_128x64, 20 fakeram7_64x21, 19 fakeregfile_64x64 | +912.7 ps | +18.9 ps |
 | small | correlator | 270,698 | 40 fakeregfile_128x64, 96 fakeregfile_64x64, 11 fakeregfile_32x46 | +369.7 ps | +47.8 ps |
 | small | egress | 6,688 | 28 fakeregfile_128x64 | +772.0 ps | +68.0 ps |
 | small | control | 14,313 | none | +1,107.4 ps | +40.5 ps |
@@ -392,13 +392,12 @@ make synth SYNTH_RTL=build/pnrprep/rtl SYNTH_UNITS=correlator_rules_block SYNTH_
 make pnr PNR_BUILDS=large PNR_UNITS=correlator_rules_block
 ```
 
-The large correlator rule group comes from `make synth` on this release's RTL and
-constraints. The verifier blocks and the small rule group come from runs with the
-70 ps minimum input delay, the verifier on RTL whose logic has not changed since and the
-small rule group on the RTL before its arrival count was reset. The flow lookup comes
-from a run on earlier RTL whose logic has not changed since. Only the small verifier
-store has been through the layout flow, on the RTL before the release before this one,
-and it did not pass (see above). No macro input pin of a listed block is reached from an
+Both correlator rule groups come from `make synth` on this release's RTL and
+constraints. The verifier blocks come from runs with the 70 ps minimum input delay, on
+RTL whose logic has not changed since, and the flow lookup from a run on earlier RTL
+whose logic has not changed since. The small verifier store has been through the layout
+flow on earlier RTL and the small rule group on this release's, and neither passed (see
+above). No macro input pin of a listed block is reached from an
 input port.
 
 | Build | Block | Cells | Macros | Worst setup slack | Worst hold slack | Status |
@@ -507,19 +506,17 @@ large build and the other three units have not been run at gate level.
   flow lookup, which stands in for the unit, is too large for one run.
 - The whole large build has never been synthesized. Every unit of the large build met
   425 MHz on its own in `make synth`, and so did the whole small build, but only the
-  small correlator and both rule groups were run on this release's RTL, and the control
-  units on its constraints. The large correlator with 64 banks, stored rule IDs and the
-  verdict builder's bank heads has not been synthesized whole, and the hold figures of
-  the other units were taken with the 70 ps minimum input delay (see Synthesis).
+  correlators, both rule groups and the small verifier were run on this release's RTL,
+  and the control units on its constraints. The hold figures of the other units were
+  taken with the 70 ps minimum input delay (see Synthesis).
 - The rule correlator's event filter drops events whose string ID is not below 3,072
   (768). No simulation can show that drop, because the filter's per-string state for
   such an ID already suppresses the event, so a fault that removes the drop passes the
   correlator testbench.
-- The combinational port path lists of the verifier and the large rule correlator in
-  the interface specification (section Combinational port paths) were taken from
-  netlists whose table bus had 18 data words, and the correlator's before its 64 banks.
-  They have not been taken again. The small correlator's list is of this release's
-  `make synth` netlist, not of the layout flow's synthesis.
+- The combinational port path lists of the rule correlator and the small verifier in
+  the interface specification (section Combinational port paths) come from this
+  release's `make synth` netlists, not from the layout flow's synthesis, and the large
+  verifier and matcher have no list.
 - `make pnr` has passed with this release's constraints on the small egress, both
   control units and the small parser. The small correlator rule group, on this
   release's RTL, stopped twice: at clock tree synthesis with the default macro halo, and
