@@ -311,8 +311,8 @@
 #define THR_COLUMN_VALID_MASK 0x0001u
 #define THR_COLUMN_SLOT_SHIFT 1
 #define THR_COLUMN_SLOT_MASK 0x0006u
-#define THR_COLUMN_RULE_SHIFT 3
-#define THR_COLUMN_RULE_MASK 0x3FF8u
+#define THR_COLUMN_ENTRY_SHIFT 3
+#define THR_COLUMN_ENTRY_MASK (((1u << (THR_RULE_ID_W - 2u)) - 1u) << 3)
 
 /* Rule table, entry e in scoreboard bank e mod THR_SCOREBOARD_BANKS, window of slot s in word 1 + s */
 #define THR_RULE_W0_VALID_SHIFT 0
@@ -372,11 +372,11 @@
 /* Rule-list column from a rule-table entry and slot, and the entry it names */
 static inline uint32_t thr_column(uint32_t entry, uint32_t slot) {
   return THR_PUT(THR_COLUMN_VALID, 1u) | THR_PUT(THR_COLUMN_SLOT, slot) |
-         THR_PUT(THR_COLUMN_RULE, entry >> 2);
+         THR_PUT(THR_COLUMN_ENTRY, entry >> 2);
 }
 
-static inline uint32_t thr_column_rule(uint32_t column, uint32_t position) {
-  return THR_GET(column, THR_COLUMN_RULE) * 4u + position;
+static inline uint32_t thr_column_entry(uint32_t column, uint32_t position) {
+  return THR_GET(column, THR_COLUMN_ENTRY) * 4u + position;
 }
 
 /* Counter value from its two halves, low word read first */

@@ -127,7 +127,7 @@ thr::TableWords random_entry(uint8_t selector, std::mt19937_64& rng) {
   } else if (selector >= THR_TABLE_LINK(0) && selector <= THR_TABLE_LINK(2)) {
     words[0] = draw(THR_LINK_W0_NEXT_MASK | THR_LINK_W0_VALID_MASK);
   } else if (selector == THR_TABLE_RULE_LIST) {
-    const uint32_t column = THR_COLUMN_VALID_MASK | THR_COLUMN_SLOT_MASK | THR_COLUMN_RULE_MASK;
+    const uint32_t column = THR_COLUMN_VALID_MASK | THR_COLUMN_SLOT_MASK | THR_COLUMN_ENTRY_MASK;
     for (uint32_t i = 0; i < 4; ++i) {
       words[THR_RULE_LIST_COLUMN_WORD(i)] |= draw(column) << THR_RULE_LIST_COLUMN_SHIFT(i);
     }
@@ -859,7 +859,7 @@ void test_register_header(Bench& bench) {
     thr::TableWords list_words = image_entry(built.image, THR_TABLE_RULE_LIST, pointer);
     uint32_t column = (list_words[THR_RULE_LIST_COLUMN_WORD(position)] >> THR_RULE_LIST_COLUMN_SHIFT(position)) &
                       THR_RULE_LIST_COLUMN_MASK;
-    bench.check(column == thr_column(rule_entry, slot) && thr_column_rule(column, position) == rule_entry &&
+    bench.check(column == thr_column(rule_entry, slot) && thr_column_entry(column, position) == rule_entry &&
                     THR_GET(column, THR_COLUMN_SLOT) == slot,
                 "rule-list column " + hex(column) + " does not name entry " + std::to_string(rule_entry) + " slot " +
                     std::to_string(slot));

@@ -338,7 +338,7 @@ inline std::set<std::pair<uint32_t, uint32_t>> list_entries(const ImageIndex& im
       uint32_t column = (words[THR_RULE_LIST_COLUMN_WORD(position)] >> THR_RULE_LIST_COLUMN_SHIFT(position)) &
                         THR_RULE_LIST_COLUMN_MASK;
       if (THR_GET(column, THR_COLUMN_VALID)) {
-        pairs.insert({thr_column_rule(column, position), THR_GET(column, THR_COLUMN_SLOT)});
+        pairs.insert({thr_column_entry(column, position), THR_GET(column, THR_COLUMN_SLOT)});
       }
     }
   }
