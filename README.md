@@ -370,7 +370,7 @@ to the small matcher, whose tail FIFO and tail slots (8,064 bits) are too shallo
 RAM macro. With these limits the flow's synthesis of the small classifier finishes
 (98,951 cells), and the large classifier and the small matcher pass the memory check,
 after which their runs were ended. The flow manager stops at the macro input check, with 782 RAM input pins
-reached from its input ports in the small build. The correlator no longer does, but it
+reached from its input ports in the small build. The correlator passes that check but
 is too large for one run. Detailed routing of units with RAM macros needs 11 to 16 GB
 (15.5 GB for the small parser), so at most one such run may be in detailed routing at a
 time.
@@ -488,10 +488,8 @@ large build and the other three units have not been run at gate level.
 - When every offset starts its own prefix group of four or five nested strings, the
   rule correlator walks the rule lists of thousands of distinct strings a packet, and the
   large build runs `review_all_hits_distinct` at 2.11%, 2.81% and 3.98% of line rate on
-  256, 128 and 1,500-byte frames, below the target of 4%. The small build meets it. The
-  verdict builder's class check at its bank heads raised the large build from 0.82%,
-  2.62% and 3.33%, and what bounds it now has not been measured (Design review, section
-  Review of the closure changes, E1, gives the analysis of the RTL before).
+  256, 128 and 1,500-byte frames, below the target of 4%. The small build meets it. What
+  bounds the large build has not been measured.
 - The throughput targets assume the rule lists of full tables and fewer than one fired
   rule per cycle. Longer lists on one-byte strings, or traffic that fires more rules,
   can fall below line rate. Neither case is measured.
@@ -545,6 +543,14 @@ large build and the other three units have not been run at gate level.
   line.
 - The carry of a counter into its high word is tested only in the control testbench,
   because reaching 2^32 events at the top level takes too long.
+- The top-level test `register_header` writes only the entries it checks before its
+  swap, so the rest of that bank holds what the table RAM held before: the tables of an
+  earlier test in its process or, as its process's first test, random power-up
+  contents. Run alone in the small build at seed 1 (`make test-top
+  TESTS=register_header`), it fails: counter 8 reads 3 short events where the model,
+  which knows only the written entries, expects 2. The same model run with table RAM
+  powered up as zeros (`+verilator+rand+reset+0`) passes. It passes in CI's shard list. The test has not been
+  mended.
 - The top-level test `verdict_fifo_full` does not fill the verdict FIFO. Only the egress
   testbench reaches a full verdict FIFO (`c_verdict_fifo_full`).
 - Some RTL blocks are written twice where one shared function or module would serve:
