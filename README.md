@@ -109,10 +109,11 @@ make coverage-units-report
 ```
 
 CI builds the unit tests with coverage, and the coverage check judges their data once
-`test` has ended. A run of `.ci/run` on a clean clone of this release, with an empty
-HOME, passed all six checks in 20 min 21 s on an otherwise idle machine (lint 9 min
-25 s, elab 6 min 54 s, test 19 min 17 s, coverage 1 s, formal 10 min 54 s and mutants
-20 min 20 s). The top-level tests with coverage do not fit in CI's half hour, so they
+`test` has ended. A run of `.ci/run` on a clean clone of this release (commit bcd2989,
+after which only this paragraph changed), with an empty HOME, passed all six checks in
+33 min 32 s on an otherwise idle machine (lint 14 min 57 s, elab 18 min 18 s, test
+33 min 29 s, coverage 2 s, formal 19 min 50 s and mutants 33 min 30 s), over the half
+hour that CI aims at. The top-level tests with coverage do not fit in CI's half hour, so they
 run only in `make coverage`, outside CI.
 
 | Target | What it does |
